@@ -95,6 +95,15 @@ package lmg_pkg;
     RxBufferGranules: 2048
   };
 
+  // Configuration of this build, chosen by the file list
+`ifdef LMG_BUILD_LINK
+  localparam lmg_cfg_t LmgCfgBuild = LmgCfgLink;
+`elsif LMG_BUILD_SEC
+  localparam lmg_cfg_t LmgCfgBuild = LmgCfgSec;
+`else
+  localparam lmg_cfg_t LmgCfgBuild = LmgCfgDefault;
+`endif
+
   // Virtual channels
   typedef enum logic [1:0] {
     VcRequest   = 2'd0,

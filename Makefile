@@ -1,0 +1,78 @@
+# Lamongan-LL build, lint, elaboration and tests
+
+SHELL        := bash
+BUILD        := build
+PYTHON       := $(BUILD)/venv/bin/python
+JOBS         ?= $(shell nproc)
+BUILDS       := default link sec
+UNITS        := $(sort $(notdir $(wildcard dv/unit/*)))
+PY_PACKAGES  := galois reedsolo numpy ml-dtypes softfloatpy cryptography
+
+VERILATOR_SIM := verilator --binary --timing --assert -Wall -Wno-fatal \
+                 --x-initial unique --x-assign unique -O2 --output-split 20000 \
+                 -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET
+RUN_SEED     := +verilator+rand+reset+2 +verilator+seed+1
+
+.PHONY: all lint elab test model venv clean $(addprefix lint-,$(BUILDS)) \
+        $(addprefix elab-,$(BUILDS)) unit-bins top-bins
+
+all: lint elab test
+
+# Python environment for vector generators
+venv: $(BUILD)/venv/.done
+$(BUILD)/venv/.done:
+	python3 -m venv $(BUILD)/venv
+	$(PYTHON) -m pip install --quiet $(PY_PACKAGES)
+	touch $@
+
+# Lint every shipped build with Verilator and slang
+lint: $(addprefix lint-,$(BUILDS))
+lint-%:
+	@echo "lint: $* build, Verilator"
+	verilator --lint-only -Wall rtl/lint.vlt -f rtl/lmg_$*.f --top-module lmg_tile
+	@echo "lint: $* build, slang"
+	slang -q -f rtl/lmg_$*.f --top lmg_tile
+
+# Elaborate every shipped build with Yosys
+elab: $(addprefix elab-,$(BUILDS))
+elab-%:
+	@mkdir -p $(BUILD)/elab_$*
+	TMPDIR=/tmp syn/elab.sh $* $(BUILD)/elab_$*
+
+# Unit testbenches
+define unit_rule
+$(BUILD)/unit_$(1)/Vtb_$(1): $(BUILD)/venv/.done $(wildcard rtl/*.sv) $(wildcard dv/unit/$(1)/*)
+	@mkdir -p $(BUILD)/unit_$(1)
+	@echo "build: unit $(1)"
+	@$(VERILATOR_SIM) -f dv/unit/$(1)/files.f $(wildcard dv/unit/$(1)/*.c) \
+	  --top-module tb_$(1) -Mdir $(BUILD)/unit_$(1) -o Vtb_$(1) > $(BUILD)/unit_$(1)/build.log 2>&1 \
+	  || { tail -n 30 $(BUILD)/unit_$(1)/build.log; exit 1; }
+	@if [ -f dv/unit/$(1)/gen.py ]; then \
+	  mkdir -p $(BUILD)/unit_$(1)/vectors && $(PYTHON) dv/unit/$(1)/gen.py $(BUILD)/unit_$(1)/vectors; fi
+endef
+$(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
+unit-bins: $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb_$(u))
+
+# Top-level testbench, one binary per shipped build
+include dv/top/top.mk
+
+# Test list: units first, then the top-level tests of every build
+$(BUILD)/tests.list: FORCE
+	@mkdir -p $(BUILD)
+	@: > $@
+	@for u in $(UNITS); do \
+	  echo "unit_$$u $(BUILD)/unit_$$u/Vtb_$$u $(RUN_SEED) +vectors=$(BUILD)/unit_$$u/vectors" >> $@; \
+	done
+	@$(MAKE) -s top-list TOP_LIST=$@
+
+test: unit-bins top-bins $(BUILD)/tests.list
+	dv/run_tests.sh $(BUILD)/tests.list $(BUILD)/logs $(JOBS)
+
+# Protocol models, outside CI
+model:
+	dv/model/run.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

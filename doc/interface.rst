@@ -1,0 +1,462 @@
+Lamongan-LL interface specification
+===================================
+
+Lamongan-LL is one tile of a rack switch. It has four ports, and each port joins four 256-bit
+SerDes lanes to a pair of AXI4-Stream interfaces toward the crossbar. Messages cross the link
+in 256-byte flits protected by CRC-64 and four-way interleaved Reed-Solomon FEC, and a lost or
+damaged flit is replayed from a 256-flit window. A reduction engine shared by the four ports
+sums contributions in a fixed rank order and multicasts every result to the ports. An optional
+AES-256-GCM layer encrypts data flits. This document describes everything you see at the ports
+and registers. It is complete enough to verify the tile from.
+
+::
+
+                 +---------------------------- lmg_tile ----------------------------+
+   s_axis[p] --> | tx_pack -> [sec] -> replay -> CRC -> FEC enc -> phy_adapt tx   | --> tx lanes[p]
+   m_axis[p] <-- | rx_order <- [sec] <- CRC chk <- FEC dec <- phy_adapt rx        | <-- rx lanes[p]
+                 |    |  engine-mode VC 2                 ^ results to every port  |
+                 |    +--> red_ctx -> red_alu -> red_out --+                       |
+   APB4 -------> | apb_bridge -> regs, lsm per port                                |
+                 +------------------------------------------------------------------+
+
+Build options
+-------------
+
+The tile is built from one configuration struct (``lmg_cfg_t`` in ``lmg_pkg``). Three builds
+are shipped, each with its own file list in ``rtl/``.
+
+=========== ================= =============== =============================
+Build       File list         Reduction       Security (AES-256-GCM)
+=========== ================= =============== =============================
+default     ``lmg_default.f`` yes             no
+link        ``lmg_link.f``    no              no
+sec         ``lmg_sec.f``     yes             yes
+=========== ================= =============== =============================
+
+Ports
+-----
+
+All port groups except APB4 are synchronous to ``clk``. The AXI4-Stream and APB4 request and
+response structs are type parameters of ``lmg_tile`` (defaults ``lmg_axis_req_t``,
+``lmg_axis_rsp_t``, ``lmg_apb_req_t`` and ``lmg_apb_rsp_t``). Index ``p`` is the port (0 to 3)
+and ``L`` the lane (0 to 3).
+
+======================= ====== ==================================================================
+Port                    Dir    Description
+======================= ====== ==================================================================
+``clk``                 in     Core clock, 480 MHz in the reference flow
+``rst_n``               in     Core reset, active low, asynchronous assertion
+``pclk``                in     APB clock, unrelated to ``clk``
+``presetn``             in     APB reset, active low, asynchronous assertion
+``rx_lane_data[p][L]``  in     256-bit receive lane word
+``rx_lane_valid[p][L]`` in     Receive lane word valid
+``tx_lane_data[p][L]``  out    256-bit transmit lane word
+``tx_lane_valid[p][L]`` out    Transmit lane word valid
+``s_axis_req[p]``       in     TVALID, TDATA (1,024 bits), TKEEP (128), TLAST, TUSER (4)
+``s_axis_rsp[p]``       out    TREADY
+``s_vc_ready[p][v]``    out    VC ``v`` transmit queue can take one whole 32-granule message
+``m_axis_req[p]``       out    TVALID, TDATA, TKEEP, TLAST, TUSER
+``m_axis_rsp[p]``       in     TREADY
+``m_vc_ready[p][v]``    in     The crossbar can take a message on VC ``v``
+``apb_req``             in     PSEL, PENABLE, PWRITE, PADDR (16), PWDATA (32), PSTRB, PPROT
+``apb_rsp``             out    PREADY, PRDATA (32), PSLVERR
+``irq``                 out    Level interrupt, OR of every enabled interrupt status bit
+======================= ====== ==================================================================
+
+Clocks and resets
+-----------------
+
+The core runs on ``clk``. The APB4 slave runs on ``pclk`` and reaches the core through a
+four-phase handshake bridge, so ``pclk`` may be faster or slower than ``clk``. Each reset is
+asserted asynchronously and released synchronously inside the tile, two edges of its own
+clock after the input rises.
+
+A core reset alone resets every unit and every register. While the core is in reset, and until
+the APB side has seen it leave reset (two ``pclk`` edges after the core's own release), APB
+transfers complete with PSLVERR and have no effect, TREADY is low on every ``s_axis``, TVALID is
+low on every ``m_axis``, ``s_vc_ready`` is low and received lane words are ignored. A transfer
+that is waiting for the core when the core reset is asserted completes with PSLVERR.
+
+An APB reset alone resets only the APB side of the bridge. A transfer whose request has
+already crossed to the core completes there, and its response is dropped. The next transfer
+waits until that handshake has closed, then proceeds normally. Core state, links and traffic
+are not affected.
+
+After a core reset the tile re-initializes every link (see Link management). The first message
+that it delivers on each ``m_axis`` starts with the start bit, so the crossbar can discard any
+unfinished message of the earlier life of the tile.
+
+Messages and AXI4-Stream
+------------------------
+
+A message is 1 to 32 granules of 16 bytes. It is carried on ``s_axis`` and ``m_axis`` in beats
+of eight granules (1,024 bits). Byte ``i`` of a beat is TDATA bits ``8i+7:8i`` and granule ``g``
+is bytes ``16g`` to ``16g+15``. The first granule of the message is granule 0 of its first
+beat.
+
+===== ========= =================================================================
+TUSER Name      Meaning
+===== ========= =================================================================
+1:0   vc        Virtual channel: 0 request, 1 response, 2 reduction, 3 control
+2     start     Set on the first beat of every message, clear on the others
+3     error     ``m_axis`` only: last beat of a message that was cut short
+===== ========= =================================================================
+
+TUSER must be constant within a message except for the start bit. TKEEP must be all ones on
+every beat but the last, and on the last beat granule-aligned and contiguous from byte 0. These
+cases are handled as follows on ``s_axis``, each counted in a port counter:
+
+* A last beat whose TKEEP is not granule-aligned is rounded up to whole granules (``tkeep_error``).
+* A message longer than 32 granules is ended at the 32nd granule and the rest of it, up to
+  TLAST, is dropped (``overlength``). A message is never split into two.
+* A beat with the start bit while a message is still open ends the open message there. That
+  message is marked cut and the receiving tile delivers it with the error bit
+  (``framing_error``).
+* A beat without the start bit while no message is open is dropped (``framing_error``). After
+  a core reset this removes the tail of a message that the crossbar had started before it.
+
+``s_vc_ready[v]`` is high when the transmit queue of VC ``v`` can take a whole 32-granule
+message. A source that starts a message while ``s_vc_ready`` of its VC is high will never see
+TREADY drop inside that message for lack of room. A source that ignores ``s_vc_ready`` may
+stall the shared stream.
+
+The tile starts delivering a message on ``m_axis`` on VC ``v`` only while ``m_vc_ready[v]`` is
+high, and then runs it to TLAST under TREADY. A stalled VC never blocks another VC at either
+interface. Messages of different VCs are delivered in any order relative to each other. Within
+one port and VC, messages are delivered exactly once and in the order in which they were
+accepted by the peer tile's ``s_axis`` of the same port number.
+
+Message rates
+~~~~~~~~~~~~~
+
+A flit carries 14 granules (224 message bytes) or, in the security build, 13 granules (208
+bytes). One flit crosses every two cycles, so a port moves 112 message bytes per cycle each way
+(430 Gb/s at 480 MHz), or 104 bytes (399 Gb/s) with security.
+
+Flit format
+-----------
+
+A flit is 256 bytes, sent as two half-flits of 128 bytes on consecutive valid cycles. Byte 0 is
+sent first. Within a half, lane ``L`` carries bytes ``32L`` to ``32L+31`` and lane bits ``7:0``
+hold the lowest of them. Bit ``8i`` of the flit is bit 0 of byte ``i``.
+
+=============== ===========================================================================
+Bytes           Field
+=============== ===========================================================================
+0 to 5          Header
+6 to 15         Fourteen 5-bit slot descriptors (bits 48 to 117) and 10 reserved bits
+16 to 127       Slots 0 to 6, 16 bytes each
+128 to 239      Slots 7 to 13
+240 to 247      CRC-64 over bytes 0 to 239, least significant byte first
+248 to 255      RS parity, two bytes per codeword
+=============== ===========================================================================
+
+Header bits (flit bits 47:0):
+
+======= =============== ====================================================================
+Bits    Field           Meaning
+======= =============== ====================================================================
+9:0     seq             Sequence number of a data flit; for a null flit, one past the last
+                        data flit that the sender has sent
+10      data            1 data flit, 0 null flit
+11      key_slot        Security key slot of the flit (0 in builds without security)
+12      resync          Set while the sender is in the resync state
+14:13   ack_type        0 none, 1 ACK, 2 NAK, 3 reserved (ignored)
+24:15   ack_seq         ACK: every sequence before it was received. NAK: this one is missing
+26:25   credit_vc       VC whose credit limit follows
+39:27   credit_limit    Absolute credit limit of ``credit_vc``, in granules, modulo 8192
+47:40   reserved        Sent as zero, ignored
+======= =============== ====================================================================
+
+Descriptor ``i`` (flit bits ``48+5i+4`` to ``48+5i``) describes slot ``i``: bit 0 valid, bits
+2:1 VC, bit 3 start of message, bit 4 end of message. Messages are contiguous in the granule
+stream of valid slots, in slot order and then flit sequence order. A message may span flits,
+and messages of different VCs may follow each other inside one flit. In the security build,
+slot 13 carries the 16-byte GCM tag and descriptor 13 is zero.
+
+The CRC is CRC-64/XZ: polynomial 0x42F0E1EBA9EA3693 (ECMA-182), reflected input and output,
+initial value and final XOR all ones. Its check value for the ASCII string ``123456789`` is
+0x995DC9BBDF1939FA.
+
+The FEC is four RS(64,62) codewords over GF(2^8) with field polynomial 0x11D, shortened from
+RS(255,253), with primitive element 0x02 and generator ``(x - 1)(x - 2)``. Codeword ``j`` (0
+to 3) takes bytes ``4k + j`` for ``k`` = 0 to 63, the lowest byte as the highest-degree
+coefficient. Its parity bytes are 248+j and 252+j. Any burst of up to four bytes touches each
+codeword at most once and is corrected. The CRC catches a miscorrection. With the port's
+``fec_flag_only`` bit set, the receiver corrects nothing and drops every flit with a nonzero
+syndrome.
+
+Link protocol
+-------------
+
+Sequences and acknowledgement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every data flit takes the next 10-bit sequence number. The sender keeps at most 256 flits
+unacknowledged and keeps each of them in its replay buffer until the peer acknowledges it. The
+receiver acknowledges cumulatively with its release pointer (the next sequence that it will
+deliver) and NAKs every missing sequence exactly once. A receiver keeps accepting good flits
+behind a missing one, holds them in a 256-flit reorder buffer, and delivers them in sequence
+order once the hole is filled. Duplicates are discarded. A flit that fails its CRC or has an
+uncorrectable codeword is dropped whole, header included, and counted.
+
+The sender replays a NAKed flit once per NAK, holds up to eight outstanding NAKed sequences,
+and replays the flit at its ACK point when its replay timer expires. When a flit fails its
+third replay, or a ninth NAK is outstanding, the sender falls back to go-back-N and resends
+every unacknowledged flit in order. The exact rules, as model-checked, are given in the
+protocol model document (section Protocol rules).
+
+Credits
+~~~~~~~
+
+Each VC of each port has a receive buffer of 2,048 granules (32 KiB). Credits are absolute
+limits. The receiver advertises ``limit = granules freed + buffer size`` modulo 8192 for one VC
+per header, in round-robin VC order. The sender may send a granule of VC ``v`` while ``granules
+sent`` differs from the last limit received, compared modulo 8192, and starts a message only
+while at least 32 granules of credit remain. Until a limit arrives after a re-initialization,
+the limit is taken as zero. A lost or repeated header therefore loses or creates no credit.
+
+VC 2 toward a port in engine mode is not gated by link credits (see Reduction engine).
+
+Link management
+~~~~~~~~~~~~~~~
+
+The link states are reset, training, resync, active and retrain (``STATUS.link_state`` values 0
+to 4). The training word format, lock rules and re-initialization handshake are given in the
+section Training below. A retrain is requested by software (``PORT_CTRL.retrain``), by the
+error-rate window, by a run of bad flits (loss of flit lock), by the heartbeat timeout, and by
+the replay progress limit. A retrain loses and duplicates nothing. A re-initialization (after a
+core reset of either tile) discards replay, reorder and NAK state and restarts sequences at 0.
+Each receive buffer then keeps its complete messages and drops a partial one at its tail, or
+ends it with the TUSER error bit if its delivery has started. Each transmitter drops the rest of
+a partly sent message, so traffic restarts on a message boundary. Lost messages are counted in
+``lost_message``. Exactly-once delivery holds across retrains, not across a reset of the peer.
+
+Reduction engine
+----------------
+
+Port modes for VC 2
+~~~~~~~~~~~~~~~~~~~
+
+Each port is set by software to engine mode or link mode for inbound VC 2
+(``PORT_CTRL.engine_mode``), and training tells the peer which. A port in engine mode (the
+switch side that faces an accelerator) takes every reduction contribution on VC 2 straight
+into its staging RAM, under per-context credits and with no link credit on VC 2. Anything else
+that arrives on VC 2 at an engine-mode port is discarded and counted (``vc2_discard``). A port
+in link mode, and every port of a tile built without the engine, delivers VC 2 to ``m_axis``
+with ordinary credits.
+
+Reduction message
+~~~~~~~~~~~~~~~~~
+
+A reduction message is nine granules on VC 2: a 16-byte header in granule 0 and a 128-byte
+element block in granules 1 to 8. Element ``i`` of an FP32 or INT32 block is bytes ``4i`` to
+``4i+3``, little-endian, and element ``i`` of a BF16 block is bytes ``2i`` and ``2i+1``.
+
+======= ============ ========================================================================
+Bits    Field        Meaning
+======= ============ ========================================================================
+31:0    checksum     Sum of the 32 32-bit words of the block, modulo 2^32
+39:32   context      Collective context, 0 to 255
+55:40   chunk        Chunk number within the context, from 0, modulo 65536
+57:56   rank         Rank of the contributor (0 to 3)
+59:58   format       0 FP32, 1 BF16, 2 INT32
+61:60   operation    0 sum, 1 min, 2 max
+62      result       0 contribution, 1 result
+63      poison       Result only: the chunk failed its checks twice and the block is not valid
+127:64  reserved     Zero
+======= ============ ========================================================================
+
+Contexts and credits
+~~~~~~~~~~~~~~~~~~~~
+
+Software sets up each of the 256 contexts with its format, operation, rank count (2 to 4), the
+port of each rank (distinct ports), and, per port, a base and a count of staging slots. Each
+port has 256 slots of 128 bytes, and the slots of all contexts on one port must not overlap.
+Configure a context while it is disabled, then enable it. Enabling a context sets its next
+chunk to 0.
+
+Credits for contributions are end to end and per context. A contributor starts with the slot
+count of its context on its port, spends one per contribution, and gets one back with every
+result message of that context. The engine therefore always has a slot for a well-behaved
+contribution and takes every contribution as it arrives, so a stalled context never blocks the
+VC, the link or another context. A contribution for a context that is disabled or full, on the
+wrong port for its rank, out of chunk order, with the wrong format or operation, or with a bad
+checksum is discarded and counted.
+
+Results
+~~~~~~~
+
+Every chunk is computed as ``((r0 op r1) op r2) op r3`` in rank order, whatever the arrival
+order. FP32 and BF16 sums round to nearest even, keep subnormals and return the canonical quiet
+NaN (0x7FC00000, 0x7FC0) for any NaN result. Min and max follow IEEE 754-2019 minimum and
+maximum (NaN wins, -0 is below +0). INT32 sum wraps, and INT32 min and max are signed. The
+result message has the context, chunk and format of its contributions, rank 0, result 1, and
+the checksum of the result block. An arithmetic check error re-executes the chunk, and a chunk
+that fails twice is sent with poison set.
+
+Results are multicast to every port enabled in ``PORT_MASK``, in the order in which chunks
+complete. Within one context, results leave in chunk order. If an enabled port cannot take a
+result, the engine waits, and nothing is dropped. An accelerator must therefore accept VC 2
+results without waiting on its own contributions, and discard results of contexts in which it
+has no rank. A port that is not connected must be removed from ``PORT_MASK``.
+
+Where requests meet
+-------------------
+
+================================================= ============================================
+Case                                              Outcome
+================================================= ============================================
+Two ports deliver contributions of one context    Both are staged. Issue order is chunk order
+in one cycle                                      and the sum is in rank order
+Contributions of many contexts                    Contexts are issued round-robin among those
+                                                  whose ranks are all present. Order between
+                                                  contexts is free
+Result for port p while s_axis of p sends VC 2    The result is a message of its own, arbitrated
+                                                  at message boundaries. Neither is split
+Software write to a port register while traffic   Takes effect within a few cycles. A write to
+runs                                              ``PORT_CTRL.enable`` of 0 takes the link down
+Counter increment and COUNTER_CLEAR in one cycle  The counter reads zero afterwards
+Interrupt event and IRQ_STATUS write-1-to-clear   The status bit stays set
+in one cycle
+APB access during a core reset                    PSLVERR, no effect
+================================================= ============================================
+
+Registers
+---------
+
+Registers are 32 bits wide on a 16-bit byte address. Unmapped addresses complete with PSLVERR.
+Counters are 32 bits and saturate. Reserved bits read as zero. The C header
+``include/lmg_regs.h`` gives the same map.
+
+Address map
+~~~~~~~~~~~
+
+======================= ============================================================
+Base                    Block
+======================= ============================================================
+0x0000                  Global
+0x1000 + 0x400 p        Port ``p``
+0x4000                  Reduction engine (default and sec builds)
+0x8000 + 0x1000 p       Security, port ``p`` (sec build)
+======================= ============================================================
+
+Global block
+~~~~~~~~~~~~
+
+======= ============ ==== ===========================================================
+Offset  Name         Type Description
+======= ============ ==== ===========================================================
+0x000   ID           RO   0x4C4D474C
+0x004   BUILD        RO   Bit 0 reduction engine present, bit 1 security present
+0x008   IRQ_SUMMARY  RO   Bit ``p`` port ``p`` interrupt, bit 4 reduction, bit 5 security
+0x00C   SCRATCH      RW   Free for software, reset 0
+======= ============ ==== ===========================================================
+
+Port block
+~~~~~~~~~~
+
+=============== ============== ==== ======================================================
+Offset          Name           Type Description
+=============== ============== ==== ======================================================
+0x000           PORT_CTRL      RW   Bit 0 enable (reset 1), bit 1 fec_flag_only, bit 2
+                                    engine_mode (writable only with the engine built),
+                                    bit 3 retrain (write 1, self-clearing)
+0x004           VC_WEIGHT      RW   Arbitration weight of VC ``v`` in bits ``4v+3:4v``,
+                                    reset 1 each, 0 counts as 1
+0x008           REPLAY         RW   Bits 15:0 replay timer period in cycles (reset 256),
+                                    bits 23:16 expiries without progress before a retrain
+                                    (reset 8)
+0x00C           HEARTBEAT      RW   Bits 19:0 cycles without a good flit before a retrain
+                                    (reset 4096)
+0x010           ERROR_WINDOW   RW   Bits 4:0 log2 of the window in flits (reset 12), bits
+                                    31:16 bad flits per window that request a retrain
+                                    (reset 64)
+0x014           LOCK_LOSS      RW   Bits 7:0 consecutive bad flits that request a retrain
+                                    (reset 16)
+0x020           STATUS         RO   Bits 2:0 link state, 3 lanes reversed, 4 training
+                                    failed, 5 peer in engine mode, 6 peer has security,
+                                    31:16 measured skew of lane ``L`` in bits ``16+4L+3:16+4L``
+0x024           SEQ            RO   Bits 9:0 transmit ACK point, bits 25:16 receive
+                                    release pointer
+0x030           IRQ_STATUS     W1C  One bit per counter below, set when it increments
+0x034           IRQ_ENABLE     RW   One bit per counter, reset 0
+0x038           COUNTER_CLEAR  WO   Write bit 0 to clear every counter of the port
+0x040 + 4i      counter ``i``  RO   Event counters, table below
+=============== ============== ==== ======================================================
+
+==== ===================== ================================================================
+i    Counter               Counts
+==== ===================== ================================================================
+0    vc2_discard           VC 2 messages discarded at an engine-mode port
+1    lost_message          Messages dropped by a re-initialization, either direction
+2    framing_error         ``s_axis`` beats dropped or messages cut by the start bit rule
+3    overlength            ``s_axis`` messages cut at 32 granules
+4    tkeep_error           ``s_axis`` last beats rounded up to whole granules
+5    retrain               Retrains
+6    timer_expiry          Replay timer expiries
+7    go_back_n             Go-back-N passes started
+8    replay                Flits replayed
+9    nak_received          NAKs received
+10   nak_sent              NAKs sent
+11   out_of_window         Received data flits outside the reorder window
+12   duplicate             Received duplicate data flits
+13   tag_error             Received flits that failed the GCM tag check
+14   fec_uncorrectable     Received flits with an uncorrectable codeword
+15   fec_corrected         Received flits with at least one corrected symbol
+16   crc_error             Received flits whose CRC failed
+17   flit_received         Good data flits received
+18   flit_sent             Flits sent, null flits included
+==== ===================== ================================================================
+
+Reduction block
+~~~~~~~~~~~~~~~
+
+=================== ============ ==== ===================================================
+Offset              Name         Type Description
+=================== ============ ==== ===================================================
+0x000               RED_CTRL     RW   Bit 0 enable
+0x004               PORT_MASK    RW   Bits 3:0 ports that receive results (reset 0xF)
+0x008               INJECT       RW   Bit 31 arm (self-clearing after the next issued
+                                      beat), bits 9:8 ALU stage 0 to 2, bits 5:0 lane. The
+                                      armed beat sees a residue error
+0x010               DISCARDS     RO   Contributions discarded
+0x014               CHECKSUMS    RO   Contributor checksum errors
+0x018               RESIDUES     RO   Arithmetic check errors
+0x01C               POISONED     RO   Results sent poisoned
+0x020               RESULTS      RO   Results sent
+0x024               IRQ_STATUS   W1C  Bits 4:0 one per counter above
+0x028               IRQ_ENABLE   RW   Bits 4:0
+0x02C               CNT_CLEAR    WO   Write bit 0 to clear the counters
+0x2000 + 0x20 c     CTX_CFG      RW   Context ``c``: bit 0 enable, 2:1 format, 4:3
+                                      operation, 7:5 rank count (2 to 4), bits
+                                      ``8+2r+1:8+2r`` port of rank ``r``
+0x2004 + 0x20 c     CTX_SLOTS    RW   Four words, one per port ``p`` at ``+4p``: bits 7:0
+                    + 4 p             base slot, bits 24:16 slot count (0 to 256)
+0x2014 + 0x20 c     CTX_STATUS   RO   Bits 15:0 next chunk to issue
+=================== ============ ==== ===================================================
+
+Performance
+-----------
+
+The targets below are those of the requirements. Each measured figure is reported by the
+make target named beside it, and the README lists the latest measurements.
+
+=============================================== ================ ===========================
+Figure                                          Target           Measured by
+=============================================== ================ ===========================
+Transmit latency, first ``s_axis`` beat to the  at most 14       ``make test`` (top test
+first lane word of its flit                     cycles           ``latency``)
+Receive latency, first lane word to the first   at most 22       ``make test`` (top test
+``m_axis`` beat                                 cycles           ``latency``)
+Replay latency, NAK received to the first lane  at most 24       ``make test``
+word of the replayed flit                       cycles
+Goodput at a post-FEC flit error rate of 1e-2   at least 95% of  ``make test``
+                                                error-free
+Go-back-N passes at 1e-3 over 200,000 flits     none             ``make test``
+Reduction, four ports each sending one BF16     no backpressure  ``make test``
+contribution per flit                           on VC 2
+=============================================== ================ ===========================
+
+Latency is measured with zero lane skew and no errors. Goodput and go-back-N are measured with
+a channel delay of 16 cycles each way.
