@@ -1,0 +1,327 @@
+// Lamongan-LL link state machine
+
+module lmg_lsm
+  import lmg_pkg::*;
+  import lmg_phy_pkg::*;
+#(
+    parameter int unsigned Ts2Words = 32
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    // Only the enable, engine mode, retrain and link timing fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lmg_port_ctrl_t   ctrl,
+    // Only the valid bit is read, the header goes to replay and tx_pack
+    input  lmg_rx_ctl_t      rx_ctl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             crc_error,
+    input  logic             fec_uncorrectable,
+    input  logic             replay_retrain,
+    input  logic             local_sec,
+    output lmg_link_ctl_t    link,
+    output logic             retrain_event,
+    output lmg_port_status_t status,
+    output lmg_phy_ctl_t     phy_ctl,
+    input  lmg_phy_status_t  phy_status
+);
+
+  localparam int unsigned ExitBits = $clog2(Ts2Words);
+  localparam int unsigned HeartbeatBits = $bits(ctrl.heartbeat_period);
+  localparam int unsigned RunBits = $bits(ctrl.lock_loss_run);
+  localparam int unsigned ThresholdBits = $bits(ctrl.error_threshold);
+  localparam int unsigned WindowCountBits = 32;
+
+  typedef logic [ExitBits-1:0] exit_t;
+  typedef logic [HeartbeatBits-1:0] heartbeat_t;
+  typedef logic [RunBits-1:0] run_t;
+  typedef logic [ThresholdBits:0] errors_t;
+  typedef logic [WindowCountBits:0] window_t;
+
+  lmg_link_e           state;
+  lmg_link_e           state_next;
+  lmg_ts_phase_e       ts_phase;
+  lmg_ts_phase_e       ts_phase_next;
+  exit_t               exit_count;
+  exit_t               exit_count_next;
+  logic                fresh;
+  logic                fresh_next;
+  logic                restart;
+  logic                restart_next;
+  logic                training_failed;
+  logic                training_failed_next;
+  logic                peer_engine_mode;
+  logic                peer_sec;
+  logic                latch_peer;
+  logic                rewind;
+  logic                rewind_next;
+  logic                reinit;
+  logic                reinit_next;
+  logic                retrain_next;
+
+  logic                flit_state;
+  logic                peer_ready;
+  logic                peer_restarted;
+  logic                trigger;
+
+  heartbeat_t          heartbeat_count;
+  run_t                bad_run;
+  window_t             window_size;
+  window_t             window_flits;
+  window_t             window_flits_next;
+  errors_t             window_errors;
+  errors_t             window_errors_next;
+  logic                window_exceeded;
+  logic                heartbeat_expired;
+  logic                lock_lost;
+  logic          [1:0] flit_events;
+  logic          [1:0] error_events;
+
+  assign flit_state = (state == LinkResync) || (state == LinkActive);
+
+  // Peer has confirmed TS2 and acknowledged our fresh-init flag as sent
+  assign peer_ready = phy_status.locked && (phy_status.ts.phase == Ts2) &&
+                      (phy_status.ts.reinit_ack == fresh);
+  assign peer_restarted = phy_status.locked && (phy_status.ts.phase == Ts1);
+
+  // Collect retrain triggers
+  assign heartbeat_expired = (ctrl.heartbeat_period != '0) &&
+                             (heartbeat_count >= ctrl.heartbeat_period);
+  assign lock_lost = (ctrl.lock_loss_run != '0) && (bad_run >= ctrl.lock_loss_run);
+  assign trigger = ctrl.retrain || replay_retrain || heartbeat_expired || lock_lost ||
+                   window_exceeded || peer_restarted;
+
+  // Next link state
+  always_comb begin
+    state_next           = state;
+    ts_phase_next        = ts_phase;
+    exit_count_next      = exit_count;
+    fresh_next           = fresh;
+    restart_next         = 1'b0;
+    training_failed_next = training_failed;
+    latch_peer           = 1'b0;
+    rewind_next          = 1'b0;
+    reinit_next          = 1'b0;
+    retrain_next         = 1'b0;
+
+    unique case (state)
+      LinkReset: begin
+        restart_next = 1'b1;
+        if (ctrl.enable) begin
+          state_next    = LinkTraining;
+          ts_phase_next = Ts1;
+        end
+      end
+
+      // A restart takes one cycle to clear the lock, so status is ignored while it is high
+      LinkTraining, LinkRetrain: begin
+        if (restart) begin
+          exit_count_next = '0;
+        end else if (phy_status.fail) begin
+          training_failed_next = 1'b1;
+          ts_phase_next        = Ts1;
+          exit_count_next      = '0;
+          restart_next         = 1'b1;
+        end else if (ts_phase == Ts1) begin
+          if (phy_status.locked) begin
+            ts_phase_next   = Ts2;
+            exit_count_next = '0;
+          end
+        end else if (!peer_ready) begin
+          exit_count_next = '0;
+        end else if (exit_count != exit_t'(Ts2Words - 1)) begin
+          exit_count_next = exit_count + exit_t'(1);
+        end else begin
+          state_next           = LinkResync;
+          reinit_next          = fresh || phy_status.ts.fresh_init;
+          latch_peer           = 1'b1;
+          training_failed_next = 1'b0;
+        end
+      end
+
+      LinkResync, LinkActive: begin
+        if (trigger) begin
+          state_next      = LinkRetrain;
+          ts_phase_next   = Ts1;
+          exit_count_next = '0;
+          restart_next    = 1'b1;
+          retrain_next    = 1'b1;
+        end else if ((state == LinkResync) && rx_ctl.valid) begin
+          state_next  = LinkActive;
+          rewind_next = 1'b1;
+          fresh_next  = 1'b0;
+        end
+      end
+
+      default: begin
+        state_next   = LinkReset;
+        restart_next = 1'b1;
+      end
+    endcase
+
+    // Disable overrides everything
+    if (!ctrl.enable) begin
+      state_next      = LinkReset;
+      ts_phase_next   = Ts1;
+      exit_count_next = '0;
+      restart_next    = 1'b1;
+      rewind_next     = 1'b0;
+      reinit_next     = 1'b0;
+      retrain_next    = 1'b0;
+      latch_peer      = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state            <= LinkReset;
+      ts_phase         <= Ts1;
+      exit_count       <= '0;
+      fresh            <= 1'b1;
+      restart          <= 1'b1;
+      training_failed  <= 1'b0;
+      peer_engine_mode <= 1'b0;
+      peer_sec         <= 1'b0;
+      rewind           <= 1'b0;
+      reinit           <= 1'b0;
+      retrain_event    <= 1'b0;
+    end else begin
+      state           <= state_next;
+      ts_phase        <= ts_phase_next;
+      exit_count      <= exit_count_next;
+      fresh           <= fresh_next;
+      restart         <= restart_next;
+      training_failed <= training_failed_next;
+      rewind          <= rewind_next;
+      reinit          <= reinit_next;
+      retrain_event   <= retrain_next;
+      if (latch_peer) begin
+        peer_engine_mode <= phy_status.ts.engine_mode;
+        peer_sec         <= phy_status.ts.sec;
+      end
+    end
+  end
+
+  // Count flit events, a good and a bad flit can end in the same cycle
+  assign flit_events = 2'(rx_ctl.valid) + 2'(crc_error) + 2'(fec_uncorrectable);
+  assign error_events = 2'(crc_error) + 2'(fec_uncorrectable);
+
+  assign window_flits_next = window_flits + window_t'(flit_events);
+  assign window_errors_next = (window_errors > errors_t'({ThresholdBits{1'b1}})) ?
+                              window_errors : window_errors + errors_t'(error_events);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      heartbeat_count <= '0;
+      bad_run         <= '0;
+      window_size     <= '0;
+      window_flits    <= '0;
+      window_errors   <= '0;
+      window_exceeded <= 1'b0;
+    end else begin
+      window_size <= window_t'(1) << ctrl.error_window_log2;
+      if (!flit_state || retrain_next) begin
+        heartbeat_count <= '0;
+        bad_run         <= '0;
+        window_flits    <= '0;
+        window_errors   <= '0;
+        window_exceeded <= 1'b0;
+      end else begin
+        // Time since the last good flit
+        if (rx_ctl.valid) begin
+          heartbeat_count <= '0;
+        end else if (heartbeat_count != '1) begin
+          heartbeat_count <= heartbeat_count + heartbeat_t'(1);
+        end
+
+        // Run of bad flits
+        if (rx_ctl.valid) begin
+          bad_run <= run_t'(fec_uncorrectable);
+        end else if (bad_run < ~run_t'(1)) begin
+          bad_run <= bad_run + run_t'(error_events);
+        end else begin
+          bad_run <= '1;
+        end
+
+        // Errors in the current window
+        window_exceeded <= window_errors_next > errors_t'(ctrl.error_threshold);
+        if (window_flits_next >= window_size) begin
+          window_flits  <= '0;
+          window_errors <= '0;
+        end else begin
+          window_flits  <= window_flits_next;
+          window_errors <= window_errors_next;
+        end
+      end
+    end
+  end
+
+  // Link control
+  always_comb begin
+    link                  = '0;
+    link.state            = state;
+    link.flit_enable      = flit_state;
+    link.data_enable      = state == LinkActive;
+    link.resync           = state == LinkResync;
+    link.rewind           = rewind;
+    link.reinit           = reinit;
+    link.peer_engine_mode = peer_engine_mode;
+    link.peer_sec         = peer_sec;
+  end
+
+  // Lane adapter control
+  always_comb begin
+    phy_ctl                = '0;
+    phy_ctl.tx_enable      = state != LinkReset;
+    phy_ctl.tx_flits       = flit_state;
+    phy_ctl.rx_restart     = restart;
+    phy_ctl.rx_deliver     = flit_state;
+    phy_ctl.ts.phase       = ts_phase;
+    phy_ctl.ts.fresh_init  = fresh;
+    phy_ctl.ts.reinit_ack  = phy_status.locked && phy_status.ts.fresh_init;
+    phy_ctl.ts.sec         = local_sec;
+    phy_ctl.ts.engine_mode = ctrl.engine_mode;
+  end
+
+  // Status fields owned here
+  always_comb begin
+    status                  = '0;
+    status.link_state       = state;
+    status.lane_reversed    = phy_status.reversed;
+    status.training_failed  = training_failed;
+    status.lane_skew        = phy_status.skew;
+    status.peer_engine_mode = peer_engine_mode;
+    status.peer_sec         = peer_sec;
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) rewind |-> (state == LinkActive) && ($past(
+      state
+  ) == LinkResync))
+  else $error("rewind outside the resync exit");
+
+  assert property (@(posedge clk) disable iff (!rst_n) reinit |-> (state == LinkResync) && ($past(
+      state
+  ) != LinkResync))
+  else $error("reinit outside the training exit");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retrain_event |-> (state == LinkRetrain) && ($past(
+      state
+  ) != LinkRetrain))
+  else $error("retrain event without a retrain");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rewind |=> !rewind)
+  else $error("rewind longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) reinit |=> !reinit)
+  else $error("reinit longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state inside {LinkReset, LinkTraining, LinkResync, LinkActive, LinkRetrain})
+  else $error("illegal link state");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !ctrl.enable |=> state == LinkReset)
+  else $error("link up while disabled");
+`endif
+
+endmodule
