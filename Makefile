@@ -3,6 +3,7 @@
 SHELL        := bash
 BUILD        := build
 PYTHON       := $(BUILD)/venv/bin/python
+PYTHON_BOOT  ?= /usr/bin/python3
 JOBS         ?= $(shell nproc)
 BUILDS       := default link sec
 UNITS        := $(sort $(notdir $(wildcard dv/unit/*)))
@@ -21,7 +22,7 @@ all: lint elab test
 # Python environment for vector generators
 venv: $(BUILD)/venv/.done
 $(BUILD)/venv/.done:
-	python3 -m venv $(BUILD)/venv
+	$(PYTHON_BOOT) -m venv $(BUILD)/venv
 	$(PYTHON) -m pip install --quiet $(PY_PACKAGES)
 	touch $@
 

@@ -68,6 +68,9 @@ module lmg_port
 
   // Link management
   lmg_link_ctl_t      link;
+  lmg_phy_pkg::lmg_phy_ctl_t    phy_ctl;
+  lmg_phy_pkg::lmg_phy_status_t phy_status;
+  logic               flit_uncorrectable;
   lmg_port_status_t   lsm_status;
   logic               retrain_event;
   logic               replay_retrain;
@@ -194,26 +197,35 @@ module lmg_port
     .out_corrected    ()
   );
 
-  // Lanes, training and link state
-  lmg_link_phy #(
-    .Sec(Cfg.EnableSec)
-  ) u_link_phy (
+  // Lanes and training
+  lmg_phy_adapt u_phy_adapt (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rx_lane_data (rx_lane_data),
+    .rx_lane_valid(rx_lane_valid),
+    .tx_lane_data (tx_lane_data),
+    .tx_lane_valid(tx_lane_valid),
+    .tx_half      (fec_half),
+    .rx_half      (phy_half),
+    .phy_ctl      (phy_ctl),
+    .phy_status   (phy_status)
+  );
+
+  // Link state
+  lmg_lsm u_lsm (
     .clk              (clk),
     .rst_n            (rst_n),
-    .rx_lane_data     (rx_lane_data),
-    .rx_lane_valid    (rx_lane_valid),
-    .tx_lane_data     (tx_lane_data),
-    .tx_lane_valid    (tx_lane_valid),
-    .tx_half          (fec_half),
-    .rx_half          (phy_half),
     .ctrl             (ctrl),
     .rx_ctl           (rx_ctl),
     .crc_error        (crc_error),
-    .fec_uncorrectable(dec_uncorrectable),
+    .fec_uncorrectable(flit_uncorrectable),
     .replay_retrain   (replay_retrain),
+    .local_sec        (Cfg.EnableSec),
     .link             (link),
     .retrain_event    (retrain_event),
-    .status           (lsm_status)
+    .status           (lsm_status),
+    .phy_ctl          (phy_ctl),
+    .phy_status       (phy_status)
   );
 
   // Decode FEC
@@ -270,6 +282,9 @@ module lmg_port
     .lost_message (rx_lost_message)
   );
 
+  // One pulse per flit with an uncorrectable codeword
+  assign flit_uncorrectable = dec_uncorrectable && dec_half.valid && dec_half.second;
+
   // Status and events
   always_comb begin
     status              = lsm_status;
@@ -283,7 +298,7 @@ module lmg_port
     events.flit_received     = flit_received;
     events.crc_error         = crc_error;
     events.fec_corrected     = dec_corrected;
-    events.fec_uncorrectable = dec_uncorrectable && dec_half.valid && dec_half.second;
+    events.fec_uncorrectable = flit_uncorrectable;
     events.tag_error         = tag_error;
     events.duplicate         = duplicate;
     events.out_of_window     = out_of_window;

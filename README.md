@@ -1,0 +1,73 @@
+# Lamongan-LL
+
+Lamongan-LL is a four-port flit link layer and in-network reduction tile for the switch ASIC of
+a training rack. Each port joins four 256-bit SerDes lanes to AXI4-Stream toward the crossbar,
+with the virtual channel in TUSER. Messages cross the link in 256-byte flits with CRC-64 and
+four-way interleaved RS(64,62) FEC, and lost flits are replayed selectively from a 256-flit
+window. A tile-level engine reduces FP32, BF16 and INT32 contributions in a fixed rank order
+with residue-checked arithmetic and multicasts the results to every port. AES-256-GCM per port
+is a build option. Registers are on APB4.
+
+```
+            +------------------------------- lmg_tile --------------------------------+
+ s_axis --> | lmg_tx_pack -> [lmg_sec] -> lmg_replay -> lmg_crc -> lmg_fec -> lmg_phy_adapt | --> lanes
+ m_axis <-- | lmg_rx_order <- [lmg_sec] <- lmg_crc <- lmg_fec <- lmg_phy_adapt          | <-- lanes
+            |      | engine-mode VC 2                        ^ results, every port        |
+            |      +--> lmg_red_ctx -> lmg_red_alu -> lmg_red_out                          |
+ APB4 ----> | lmg_apb_bridge -> lmg_regs          lmg_lsm per port                        |
+            +------------------------------------------------------------------------------+
+                              (x4 ports; reduction engine shared by the tile)
+```
+
+## Features
+
+- Four ports, each 4 x 256-bit lanes with lane deskew of up to 8 cycles and lane reversal.
+- 256-byte flits: 6-byte header, 14 slots of 16 bytes, CRC-64/XZ, four byte-interleaved
+  RS(64,62) codewords correcting one symbol each.
+- Four virtual channels with absolute credit limits and 32 KiB of receive buffer per VC.
+- Selective replay with cumulative ACK, NAK queue of 8, replay timer and go-back-N fallback.
+- Link state machine with training, resync, retrain and re-initialization.
+- Reduction engine with 256 contexts, rank-ordered FP32, BF16 and INT32 sum, min and max.
+- Optional AES-256-GCM per port.
+- APB4 registers with a C header in `include/lmg_regs.h`.
+
+## Layout
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | SystemVerilog RTL and the file list of each shipped build (`lmg_default.f`, `lmg_link.f`, `lmg_sec.f`) |
+| `dv/` | Unit testbenches (`dv/unit`), the top-level testbench (`dv/top`), protocol models (`dv/model`), test inputs (`dv/tests`) |
+| `doc/` | Interface specification, design review, test plan, known issues, design notes |
+| `syn/` | Elaboration and synthesis scripts |
+| `include/` | Register header for software |
+
+## Build and test
+
+You need Verilator 5.052, slang, Yosys with `read_slang`, and Python 3 with `venv`. The
+Python packages used for reference vectors (galois, reedsolo, NumPy, ml-dtypes, softfloatpy,
+cryptography) are installed into `build/venv` by `make venv`.
+
+The test command is:
+
+```
+make lint elab test
+```
+
+`make lint` runs Verilator `-Wall` and slang on every shipped build, `make elab` reads each
+build with Yosys and fails on any latch, combinational loop, undriven or multiply driven net,
+and `make test` runs every unit and top-level test on fixed seeds and prints `N passed, N
+failed`. `make model` runs the protocol models with rumur (outside CI). `.ci/run` installs
+what these need and runs the test command.
+
+## Measured results
+
+Targets are those of the requirements. See `doc/known_issues.rst` for what is not met.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Transmit latency | at most 14 cycles | not yet measured | `make test` |
+| Receive latency | at most 22 cycles | not yet measured | `make test` |
+| NAK to replay latency | at most 24 cycles | not yet measured | `make test` |
+| Goodput at flit error rate 1e-2 | at least 95% | not yet measured | `make test` |
+| Go-back-N at 1e-3 over 200,000 flits | none | not yet measured | `make test` |
+| Reduction, four ports of BF16 at one contribution per flit | no backpressure | not yet measured | `make test` |
