@@ -1,0 +1,276 @@
+Receive ordering
+================
+
+The receive ordering unit (``lmg_rx_order``, one per port) takes every flit that passed the
+receive CRC check, puts the data flits back into sequence order, unpacks their granules into
+one receive buffer per VC and delivers whole messages on ``m_axis``. It also produces the
+cumulative ACK, the NAKs and the credit limits that the local transmitter places in its
+headers. The unit is split into four blocks that form one pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``lmg_rx_reorder``
+     - Sequence check, 256-flit reorder RAM, NAK frontier, hole pointer
+   * - ``lmg_rx_unpack``
+     - One half flit per cycle, message framing per VC, engine-mode VC 2 to ``red_granules``
+   * - ``lmg_rx_buffer``
+     - Receive buffer of one VC with write-combining rows, head beat, freed-granule count
+   * - ``lmg_rx_deliver``
+     - Round-robin VC choice at message boundaries and the ``m_axis`` output register
+
+Ports
+-----
+
+``lmg_rx_order`` takes the type parameters ``axis_req_t`` and ``axis_rsp_t`` (default
+``lmg_axis_req_t`` and ``lmg_axis_rsp_t``) and ``BufferGranules`` (default 2,048, a multiple
+of 32 and a power of two).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - ``logic``
+     - Core clock, asynchronous reset (active low)
+   * - ``rx_flit``
+     - in
+     - ``lmg_rx_flit_t``
+     - Whole flit with ``good``, at most one every other cycle
+   * - ``link``
+     - in
+     - ``lmg_link_ctl_t``
+     - Only ``reinit`` is used
+   * - ``ctrl``
+     - in
+     - ``lmg_port_ctrl_t``
+     - Only ``engine_mode`` is used
+   * - ``adv``
+     - out
+     - ``lmg_rx_adv_t``
+     - ACK point, offered NAK and the four credit limits
+   * - ``nak_taken``
+     - in
+     - ``logic``
+     - The header sent in this cycle carries ``adv.nak_seq``
+   * - ``m_axis_req``, ``m_axis_rsp``
+     - out, in
+     - type parameters
+     - Delivered messages
+   * - ``m_vc_ready``
+     - in
+     - ``logic [3:0]``
+     - The crossbar can take a message on VC v
+   * - ``red_granules``
+     - out
+     - ``lmg_granule_t [6:0]``
+     - Engine-mode VC 2 granules, in slot order, a valid bit each
+   * - ``release_seq``, ``top_seq``, ``hole_seq``
+     - out
+     - ``logic [9:0]``
+     - Sequence pointers for the keystream look-ahead
+   * - ``flit_received``, ``duplicate``, ``out_of_window``, ``nak_sent``, ``lost_message``
+     - out
+     - ``logic``
+     - Event pulses for the port counters
+
+Sequence check
+--------------
+
+The reorder block keeps three pointers modulo 1024. ``release`` is the next sequence to hand
+to the unpacker and is sent back as the cumulative ACK. ``top`` is one past the highest
+sequence seen. The NAK frontier lies between them and marks how far the gap has been NAKed.
+A bit map of 256 entries says which reorder RAM slots hold a flit. Only flits with ``valid``
+and ``good`` set are looked at. The table gives the action for a data flit with sequence s,
+where the offset is ``s - release`` modulo 1024.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Slot
+     - Action
+   * - 0
+     - empty, no flit held
+     - Passed straight to the unpacker, ``release`` advances
+   * - 0 to 255
+     - empty
+     - Written to the reorder RAM at s modulo 256, ``top`` moves to s + 1 if s is at or past it
+   * - 0 to 255
+     - held
+     - Discarded, ``duplicate``
+   * - 256 to 767
+     - any
+     - Discarded, ``out_of_window``
+   * - 768 to 1023
+     - any
+     - Behind ``release``, discarded, ``duplicate``
+
+A flit from a peer that keeps to the window is never more than 256 behind ``release``, so the
+offsets 256 to 767 can only come from a faulty peer.
+
+A null flit with sequence n moves ``top`` to n when n lies past ``top`` and no more than 256
+past ``release``. Nothing else is stored for it. ``flit_received`` pulses for every good data
+flit, duplicates included.
+
+A flit at ``release`` goes straight only while the reorder RAM holds nothing, and only if the
+unpacker did not take a flit in the cycle before, because the unpacker needs two cycles per
+flit. Otherwise it is written to the reorder RAM and drained from there. The drain reads the slot at ``release`` whenever it
+is held, the RAM is not being written and the unpacker is free, so the RAM is written and read
+at most once per flit slot. A backlog therefore drains in the slots without arriving data.
+
+The frontier steps over held slots at one sequence per cycle. At a slot that is not held it
+loads that sequence into the offered NAK (``adv.nak_valid``, ``adv.nak_seq``) and steps on.
+The offered NAK stays unchanged until ``nak_taken``, so you may sample it at any time before
+the header is built. The frontier never falls behind ``release``. Every hole is NAKed exactly
+once, and a hole whose replay is lost again is left to the sender's replay timer.
+
+``hole_seq`` is the oldest slot between ``release`` and ``top`` that is not held, or
+``release`` when there is none. It is registered, so it trails the other pointers by one
+cycle.
+
+Unpacking
+---------
+
+The unpacker works on the first half of a flit in the cycle it arrives and on the second half,
+held in a register, in the next cycle. For every granule it finds its VC, its position among
+the granules of that VC in the half, and its end and error bits. The framing rules per VC are
+the following.
+
+* A granule with the start bit while a message is open ends the open message at the granule
+  before, which gets the end and error bits. The buffer sets these bits in place when that
+  granule was written in an earlier cycle.
+* A message that reaches 32 granules without an end bit is closed there with the error bit.
+  The peer never sends one, and the rule keeps the start of a partial message within two
+  buffer rows of the write pointer.
+* A granule without the start bit while no message is open is dropped. Its credit is returned
+  at once through the freed count.
+
+With ``ctrl.engine_mode`` set, VC 2 granules bypass the framing rules and leave on
+``red_granules`` at the slot they occupied, one cycle after their half was unpacked. VC 2 then
+uses no buffer space, and its advertised limit stays at the full buffer size above its freed
+count.
+
+Receive buffers
+---------------
+
+Each VC has a one-port RAM of ``BufferGranules / 16`` rows, each row holding 16 granules with
+an end and an error bit per granule (2,080 bits). Granules are written through two combining
+rows, selected by row parity. A row is written to the RAM in the cycle after it fills, and a
+row whose last granule is cut later is written again. The reader keeps two row registers. For
+the beat at its read pointer it takes each of the two rows it needs from the combining rows if
+they still hold it, from the RAM data returning in this cycle, or from its row registers. When
+a combining row is overwritten while the reader still needs it, the row is copied into the
+reader's register, so a reader that follows closely behind the writer needs no RAM read. RAM
+writes take priority over reads. Seven granules in and eight out per cycle use about 15/16 of
+the port.
+
+A message is offered only when its last granule is in the buffer. A beat carries up to eight
+granules of one message and stops at its end bit.
+
+Delivery
+--------
+
+At a message boundary the delivery block picks, round-robin from the VC after the last one
+started, a VC whose head message is complete and whose ``m_vc_ready`` bit is high. It loads
+the first beat into the output register in the same cycle, so the crossbar must take a message
+whose first beat appears one cycle after it lowered ``m_vc_ready``. The message then runs to
+TLAST under TREADY. A VC whose ``m_vc_ready`` is low, or whose next message is not complete,
+is passed over. TKEEP is whole granules from byte 0, TUSER carries the VC, the start bit on
+the first beat and the error bit on the last beat of a cut message. Unused granules of a last
+beat are driven as zero.
+
+Credits and re-initialization
+-----------------------------
+
+Each buffer counts freed granules modulo 8192, adding the granules of every beat taken and
+every granule dropped by the framing rule. ``adv.credit_limit[v]`` is the freed count plus
+``BufferGranules``.
+
+While ``link.reinit`` is high the unit ignores arriving flits, clears the reorder state and
+the NAK offer, and sets ``release``, ``top`` and the frontier to 0. Each buffer moves its write
+pointer back to the end of its last complete message and pulses ``lost_message`` once if that
+dropped a partial message (pulses from several VCs are spread over consecutive cycles). If
+the row of the new write pointer has already left the combining rows, it is read back from the
+RAM. The freed count is set to minus the granules still held, so that the next limit equals
+the free space. Since delivery starts only on complete messages, a partial message is never
+being delivered at this point, and the error-bit case of the interface specification does not
+arise here. Messages still in the reorder RAM are lost without a pulse. The first flit may
+arrive in the cycle after ``link.reinit`` falls.
+
+Latency
+-------
+
+A flit valid on ``rx_flit`` in cycle t that arrives in order gives its first ``m_axis`` beat
+in the following cycles, with TREADY high and no other message waiting.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message
+     - First beat valid
+   * - Ends in the first half of the flit
+     - t + 4
+   * - Ends in the second half of the flit
+     - t + 5
+
+The four register stages are the straight-flit register, the unpacker output, the combining
+row and the ``m_axis`` output register. A flit that must wait in the reorder RAM adds one
+cycle. Two messages that complete together are delivered one after the other, so the second
+can take one more cycle.
+
+Assertions
+----------
+
+Each module ends with concurrent assertions. They check that flits arrive at most every other
+cycle, the order ``release`` <= frontier <= ``top`` <= ``release`` + 256, that a stored flit
+lies in the window, one reorder RAM access and one unpacker presentation at a time, and that
+the offered NAK is stable until taken. The buffers check that the buffer never holds more than
+``BufferGranules`` granules and is never written past the credit, that a message starts only
+when complete, one row write per cycle, and that a cut granule is still in a combining row.
+The delivery block checks AXI4-Stream stability until TREADY, a start only on a ready VC, and
+one VC read per cycle.
+
+Verification
+------------
+
+The testbench ``dv/unit/rx_order/tb_rx_order.sv`` contains a sender model written from the
+link rules. It packs random messages of 1 to 32 granules on all four VCs into flits, honours
+the advertised credits (a message starts only with 32 granules of credit), keeps at most 256
+flits unacknowledged, answers each NAK with a replay and goes back to the ACK point when its
+replay timer runs out. Headers travel back with a delay of 24 cycles, one credit VC per header.
+The channel loses flits and headers, passes bad flits, and injects duplicates and flits beyond
+the window. ``m_axis`` sees random TREADY and long random stalls of ``m_vc_ready`` per VC,
+which fill the buffers to their limit. Every granule is checked against its message and
+position, every message exactly once and in order per VC, and cut messages with the error bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Content
+   * - 0
+     - Latency, two messages per flit, no errors and no backpressure
+   * - 1
+     - Link mode with errors, duplicates, out-of-window flits, cut messages and backpressure
+   * - 2
+     - Engine mode, VC 2 checked on ``red_granules``
+   * - 3
+     - Two re-initializations (four cycles and one cycle long) in mid-traffic
+   * - 4
+     - Twelve re-initializations inside messages of 24 to 32 granules, with the VC stalled so
+       that complete messages wait in the buffer. Exactly one message and one ``lost_message``
+       pulse are expected for each
+   * - 5
+     - Bursts of 12 and 40 lost flits with the replay timer off. Every lost sequence must be
+       NAKed exactly once and no other sequence may be NAKed
+
+Build and run it as for every unit testbench (fixed seed 1). Measured latency was 4 to 5
+cycles for messages ending in the first half (5 when two complete together) and 5 cycles for
+messages ending in the second half.

@@ -1,0 +1,889 @@
+// Receive ordering unit testbench
+
+module tb_rx_order;
+  import lmg_pkg::*;
+
+  parameter int unsigned BufferGranules = 2048;
+  localparam int NearFull = int'(BufferGranules) * 15 / 16;
+  localparam int unsigned HeaderDelay = 24;
+  localparam int unsigned MaxMessages = 200000;
+  localparam int unsigned LatencyBudget = 5;
+  localparam int unsigned StallLimit = 30000;
+  localparam int unsigned CycleLimit = 2000000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // Design under test
+  lmg_rx_flit_t                      rx_flit;
+  lmg_link_ctl_t                     link;
+  lmg_port_ctrl_t                    ctrl;
+  lmg_rx_adv_t                       adv;
+  logic                              nak_taken;
+  lmg_axis_req_t                     m_axis_req;
+  lmg_axis_rsp_t                     m_axis_rsp;
+  logic           [      NumVcs-1:0] m_vc_ready;
+  lmg_granule_t   [SlotsPerHalf-1:0] red_granules;
+  logic           [     SeqBits-1:0] release_seq;
+  logic           [     SeqBits-1:0] top_seq;
+  logic           [     SeqBits-1:0] hole_seq;
+  logic                              flit_received;
+  logic                              duplicate;
+  logic                              out_of_window;
+  logic                              nak_sent;
+  logic                              lost_message;
+
+  lmg_rx_order #(
+    .BufferGranules(BufferGranules)
+  ) dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rx_flit      (rx_flit),
+    .link         (link),
+    .ctrl         (ctrl),
+    .adv          (adv),
+    .nak_taken    (nak_taken),
+    .m_axis_req   (m_axis_req),
+    .m_axis_rsp   (m_axis_rsp),
+    .m_vc_ready   (m_vc_ready),
+    .red_granules (red_granules),
+    .release_seq  (release_seq),
+    .top_seq      (top_seq),
+    .hole_seq     (hole_seq),
+    .flit_received(flit_received),
+    .duplicate    (duplicate),
+    .out_of_window(out_of_window),
+    .nak_sent     (nak_sent),
+    .lost_message (lost_message)
+  );
+
+  // Message store
+  int msg_len[MaxMessages];
+  int msg_vc[MaxMessages];
+  int msg_sent_cycle[MaxMessages];
+  int msg_last_slot[MaxMessages];
+  bit msg_cut[MaxMessages];
+  int next_id = 0;
+  int txq[NumVcs][$];
+  int expq[NumVcs][$];
+  int lossy_upto[NumVcs];
+
+  function automatic logic [GranuleBits-1:0] granule_value(int id, int k);
+    logic [           31:0] h;
+    logic [GranuleBits-1:0] g;
+    h = (32'(id) * 32'h9E37_79B1) ^ (32'(k) * 32'h85EB_CA77) ^ 32'h1234_5678;
+    for (int w = 0; w < 4; w++) begin
+      h           = h ^ (h >> 15);
+      h           = h * 32'h2C1B_3C6D;
+      h           = h ^ (h >> 12);
+      g[32*w+:32] = h;
+    end
+    g[31:0]  = 32'(id);
+    g[39:32] = 8'(k);
+    return g;
+  endfunction
+
+  // Sender state, written from the link rules
+  logic [  FlitBits-1:0] replay_store        [  1024];
+  logic [   SeqBits-1:0] next_seq;
+  logic [   SeqBits-1:0] ack;
+  logic [CreditBits-1:0] sent                [NumVcs];
+  logic [CreditBits-1:0] limit               [NumVcs];
+  int                    resendq             [     $];
+  int                    timer;
+  bit                    cur_open;
+  int                    cur_id;
+  int                    cur_k;
+  int                    send_rr;
+  int                    hold_off;
+  int                    replay_period = 240;
+  int                    burst_start = 0;
+  int                    burst_left = 0;
+  int                    nak_count           [  1024];
+  bit                    burst_lost          [  1024];
+
+  // Header return path through the local transmitter
+  typedef struct {
+    int                    due;
+    logic [SeqBits-1:0]    ack_seq;
+    bit                    nak_valid;
+    logic [SeqBits-1:0]    nak_seq;
+    int                    vc;
+    logic [CreditBits-1:0] limit;
+  } header_t;
+  header_t header_line              [     $];
+  int      header_rr;
+
+  // Test control and statistics
+  int      cycle = 0;
+  int      phase = 0;
+  bit      engine = 1'b0;
+  int      loss_permille = 0;
+  int      header_loss_permille = 0;
+  int      dup_permille = 0;
+  int      oow_permille = 0;
+  int      bad_permille = 0;
+  int      bubble_permille = 0;
+  int      cut_permille = 0;
+  int      cut_delivered = 0;
+  int      idle_permille = 0;
+  bit      backpressure = 1'b0;
+  int      phase_target = 0;
+  int      generated_in_phase = 0;
+  int      delivered = 0;
+  int      delivered_red = 0;
+  int      lost_seen = 0;
+  int      last_progress = 0;
+  int      injected_dup = 0;
+  int      injected_oow = 0;
+  int      count_dup = 0;
+  int      count_oow = 0;
+  int      count_nak = 0;
+  int      count_received = 0;
+  int      count_lost = 0;
+  int      flits_sent = 0;
+  int      resends = 0;
+  int      lat_min                  [     2] = '{1000, 1000};
+  int      lat_max                  [     2] = '{0, 0};
+  int      lat_count                [     2] = '{0, 0};
+  int      vc_run                   [NumVcs];
+
+  // Start a message on a VC with credit
+  function automatic bit credit_ok(int v);
+    logic [CreditBits-1:0] room;
+    if (engine && (v == int'(VcReduction))) return 1'b1;
+    room = limit[v] - sent[v];
+    return (room >= CreditBits'(MaxMsgGranules)) && (room <= CreditBits'(BufferGranules));
+  endfunction
+
+  function automatic bit build_flit(output logic [FlitBits-1:0] data);
+    lmg_flit_t flit;
+    int        used;
+    int        v;
+    bit        found;
+    flit = '0;
+    used = 0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (!cur_open) begin
+        found = 1'b0;
+        for (int n = 0; n < NumVcs; n++) begin
+          v = (send_rr + n) % NumVcs;
+          if (!found && (txq[v].size() > 0) && credit_ok(v)) begin
+            found    = 1'b1;
+            cur_id   = txq[v].pop_front();
+            cur_k    = 0;
+            cur_open = 1'b1;
+
+            // Cut a message short when another one follows on its VC
+            if ((msg_len[cur_id] > 1) && (txq[v].size() > 0) && chance(
+                cut_permille
+              ) && !(engine && (v == int'(VcReduction)))) begin
+              msg_cut[cur_id] = 1'b1;
+              msg_len[cur_id] = 1 + ($urandom % (msg_len[cur_id] - 1));
+            end
+            expq[v].push_back(cur_id);
+            send_rr = (v + 1) % NumVcs;
+          end
+        end
+        if (!found) break;
+      end
+      v                  = msg_vc[cur_id];
+      flit.desc[s].valid = 1'b1;
+      flit.desc[s].vc    = lmg_vc_e'(v);
+      flit.desc[s].som   = cur_k == 0;
+      flit.desc[s].eom   = (cur_k == msg_len[cur_id] - 1) && !msg_cut[cur_id];
+      if (s < SlotsPerHalf) begin
+        flit.slots_low[s] = granule_value(cur_id, cur_k);
+      end else begin
+        flit.slots_high[s-SlotsPerHalf] = granule_value(cur_id, cur_k);
+      end
+      if (cur_k == 0) begin
+        msg_sent_cycle[cur_id] = cycle;
+      end
+      if (!(engine && (v == int'(VcReduction)))) begin
+        sent[v] = sent[v] + 1'b1;
+      end
+      cur_k++;
+      if (cur_k == msg_len[cur_id]) begin
+        msg_last_slot[cur_id] = s;
+        cur_open              = 1'b0;
+      end
+      used++;
+    end
+    data = flit;
+    return used != 0;
+  endfunction
+
+  function automatic logic [FlitBits-1:0] with_header(logic [FlitBits-1:0] body,
+                                                      logic [SeqBits-1:0] seq, bit is_data);
+    lmg_flit_t flit;
+    flit             = body;
+    flit.header      = '0;
+    flit.header.seq  = seq;
+    flit.header.data = is_data;
+    return flit;
+  endfunction
+
+  function automatic bit chance(int permille);
+    return ($urandom % 1000) < permille;
+  endfunction
+
+  // Generate messages for the current phase
+  bit long_messages = 1'b0;
+
+  function automatic int random_length();
+    int r;
+    if (long_messages) return 24 + ($urandom % 9);
+    r = $urandom % 10;
+    if (r < 3) return 1 + ($urandom % 4);
+    if (r < 7) return 5 + ($urandom % 12);
+    return 17 + ($urandom % 16);
+  endfunction
+
+  function automatic void top_up();
+    for (int v = 0; v < NumVcs; v++) begin
+      while ((txq[v].size() < 4) && (generated_in_phase < phase_target)) begin
+        msg_len[next_id]        = random_length();
+        msg_vc[next_id]         = v;
+        msg_sent_cycle[next_id] = -1;
+        msg_cut[next_id]        = 1'b0;
+        txq[v].push_back(next_id);
+        next_id++;
+        generated_in_phase++;
+      end
+    end
+  endfunction
+
+  // Apply headers that have crossed the channel
+  function automatic void apply_headers();
+    header_t               h;
+    logic    [SeqBits-1:0] outstanding;
+    while ((header_line.size() > 0) && (header_line[0].due <= cycle)) begin
+      h           = header_line.pop_front();
+      outstanding = next_seq - ack;
+      if (((h.ack_seq - ack) <= outstanding) && (h.ack_seq != ack)) begin
+        ack   = h.ack_seq;
+        timer = 0;
+      end
+      if (h.nak_valid && ((h.nak_seq - ack) < (next_seq - ack))) begin
+        resendq.push_back(int'(h.nak_seq));
+      end
+      limit[h.vc] = h.limit;
+    end
+  endfunction
+
+  // Send one header back per flit slot, taking the offered NAK
+  function automatic void send_header();
+    header_t h;
+    h.due       = cycle + HeaderDelay;
+    h.ack_seq   = adv.ack_seq;
+    h.nak_valid = adv.nak_valid;
+    h.nak_seq   = adv.nak_seq;
+    h.vc        = header_rr;
+    h.limit     = adv.credit_limit[header_rr];
+    header_rr   = (header_rr + 1) % NumVcs;
+    nak_taken   = adv.nak_valid;
+    if (adv.nak_valid) begin
+      nak_count[adv.nak_seq]++;
+    end
+    if (!chance(header_loss_permille)) begin
+      header_line.push_back(h);
+    end
+  endfunction
+
+  // Pick and drive one flit
+  function automatic void send_flit();
+    logic [FlitBits-1:0] body;
+    logic [FlitBits-1:0] data;
+    logic [ SeqBits-1:0] seq;
+    bit                  is_data;
+    bit                  picked;
+
+    // Injected duplicates, out-of-window and bad flits
+    if (chance(dup_permille)) begin
+      seq     = release_seq - SeqBits'(1 + ($urandom % 50));
+      rx_flit = '{valid: 1'b1, good: 1'b1, data: with_header(replay_store[seq], seq, 1'b1)};
+      injected_dup++;
+      return;
+    end
+    if (chance(oow_permille)) begin
+      seq     = release_seq + SeqBits'(WindowFlits + ($urandom % 512));
+      body    = replay_store[SeqBits'($urandom%1024)];
+      rx_flit = '{valid: 1'b1, good: 1'b1, data: with_header(body, seq, 1'b1)};
+      injected_oow++;
+      return;
+    end
+    if (chance(bad_permille)) begin
+      rx_flit = '{valid: 1'b1, good: 1'b0, data: {64{$urandom}}};
+      return;
+    end
+
+    // Replay a NAKed flit, else a new data flit, else a null flit
+    picked = 1'b0;
+    while (!picked && (resendq.size() > 0)) begin
+      seq = SeqBits'(resendq.pop_front());
+      if ((seq - ack) < (next_seq - ack)) begin
+        picked  = 1'b1;
+        is_data = 1'b1;
+        data    = replay_store[seq];
+        resends++;
+      end
+    end
+    if (!picked && ((next_seq - ack) < SeqBits'(WindowFlits)) && !chance(
+        idle_permille
+      ) && build_flit(
+        body
+      )) begin
+      picked                 = 1'b1;
+      is_data                = 1'b1;
+      seq                    = next_seq;
+      data                   = with_header(body, seq, 1'b1);
+      replay_store[next_seq] = data;
+      next_seq               = next_seq + 1'b1;
+      flits_sent++;
+    end
+    if (!picked) begin
+      is_data = 1'b0;
+      data    = with_header('0, next_seq, 1'b0);
+    end
+
+    // Destroy a burst of consecutive flits
+    if ((burst_left > 0) && (cycle >= burst_start)) begin
+      burst_left--;
+      if (is_data) begin
+        burst_lost[seq] = 1'b1;
+      end
+      rx_flit = '{valid: 1'b1, good: 1'b0, data: data};
+      return;
+    end
+
+    // Lose it in the channel
+    if (chance(loss_permille)) begin
+      rx_flit = '{valid: 1'b1, good: 1'b0, data: data};
+    end else begin
+      rx_flit = '{valid: 1'b1, good: 1'b1, data: data};
+    end
+  endfunction
+
+  // Go back to the ACK point when the replay timer runs out
+  function automatic void run_timer();
+    if (next_seq == ack) begin
+      timer = 0;
+      return;
+    end
+    timer++;
+    if (timer > replay_period) begin
+      timer = 0;
+      resendq.delete();
+      for (logic [SeqBits-1:0] s = ack; s != next_seq; s++) begin
+        resendq.push_back(int'(s));
+      end
+    end
+  endfunction
+
+  // Randomize m_axis backpressure
+  function automatic void drive_backpressure();
+    for (int v = 0; v < NumVcs; v++) begin
+      if (vc_run[v] > 0) begin
+        vc_run[v]--;
+      end else if (!backpressure) begin
+        m_vc_ready[v] = 1'b1;
+      end else begin
+        m_vc_ready[v] = chance(650);
+        vc_run[v]     = chance(50) ? 400 + ($urandom % 800) : 1 + ($urandom % 60);
+      end
+    end
+    m_axis_rsp.tready = !backpressure || chance(700);
+  endfunction
+
+  // Restart the link after a peer reset
+  function automatic void reinit_sender();
+    for (int v = 0; v < NumVcs; v++) begin
+      lossy_upto[v] = (expq[v].size() > 0) ? expq[v][$] : -1;
+      sent[v]       = '0;
+      limit[v]      = '0;
+    end
+    cur_open = 1'b0;
+    next_seq = '0;
+    ack      = '0;
+    timer    = 0;
+    resendq.delete();
+    header_line.delete();
+  endfunction
+
+  // Drive inputs on the falling edge
+  int reinit_at[$];
+  int reinit_length;
+  int deep_reinits = 0;
+  int burst_lengths[2] = '{12, 40};
+  int deep_done = 0;
+
+  initial begin
+    rx_flit           = '0;
+    link              = '0;
+    ctrl              = '0;
+    nak_taken         = 1'b0;
+    m_axis_rsp.tready = 1'b1;
+    m_vc_ready        = '1;
+    next_seq          = '0;
+    ack               = '0;
+    timer             = 0;
+    cur_open          = 1'b0;
+    send_rr           = 0;
+    header_rr         = 0;
+    hold_off          = 0;
+    reinit_length     = 0;
+    for (int v = 0; v < NumVcs; v++) begin
+      sent[v]       = '0;
+      limit[v]      = '0;
+      vc_run[v]     = 0;
+      lossy_upto[v] = -1;
+    end
+    for (int s = 0; s < 1024; s++) begin
+      replay_store[s] = '0;
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    forever begin
+      @(negedge clk);
+      rx_flit     = '0;
+      nak_taken   = 1'b0;
+      link.reinit = 1'b0;
+      top_up();
+      apply_headers();
+      drive_backpressure();
+
+      // Re-initialize inside a long message once all of it sent so far has arrived
+      if ((deep_reinits > 0) && (reinit_at.size() == 0) && (hold_off == 0) && cur_open &&
+          (cur_k >= 22) && (release_seq == next_seq) && (msg_vc[cur_id] != int'(VcReduction))) begin
+        deep_reinits--;
+        deep_done++;
+        reinit_at.push_back(cycle + 6);
+        hold_off                   = 6;
+
+        // Keep the complete messages ahead of the cut one in the buffer
+        m_vc_ready[msg_vc[cur_id]] = 1'b0;
+        vc_run[msg_vc[cur_id]]     = 100;
+      end
+
+      // Re-initialize when scheduled
+      if ((reinit_at.size() > 0) && (cycle >= reinit_at[0])) begin
+        void'(reinit_at.pop_front());
+        reinit_length = 1 + 3 * (reinit_at.size() % 2);
+        reinit_sender();
+        hold_off = 40;
+        $display("[%0d] link re-initialization, %0d cycles", cycle, reinit_length);
+      end
+      if (reinit_length > 0) begin
+        link.reinit = 1'b1;
+        reinit_length--;
+      end else if (hold_off > 0) begin
+        hold_off--;
+      end else if ((cycle % 2) == 0) begin
+        send_header();
+        run_timer();
+        if (!chance(bubble_permille)) begin
+          send_flit();
+        end
+      end else begin
+        run_timer();
+      end
+    end
+  end
+
+  // Count cycles and events
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      count_dup      <= count_dup + int'(duplicate);
+      count_oow      <= count_oow + int'(out_of_window);
+      count_nak      <= count_nak + int'(nak_sent);
+      count_received <= count_received + int'(flit_received);
+      count_lost     <= count_lost + int'(lost_message);
+    end
+  end
+
+  // Check m_axis
+  bit                mon_in_msg = 1'b0;
+  int                mon_id;
+  int                mon_k;
+  int                mon_vc;
+  bit                hold_prev = 1'b0;
+  logic [NumVcs-1:0] vc_ready_prev = '0;
+
+  function automatic int take_expected(int v, int id);
+    while ((expq[v].size() > 0) && (expq[v][0] != id) && (expq[v][0] <= lossy_upto[v])) begin
+      void'(expq[v].pop_front());
+      lost_seen++;
+    end
+    if ((expq[v].size() == 0) || (expq[v][0] != id)) begin
+      $fatal(1, "[%0d] VC %0d delivered message %0d, expected %0d", cycle, v, id,
+             (expq[v].size() > 0) ? expq[v][0] : -1);
+    end
+    return id;
+  endfunction
+
+  always @(posedge clk) begin
+    int                   granules;
+    int                   v;
+    int                   id;
+    int                   latency;
+    int                   half;
+    logic [TuserBits-1:0] user;
+    if (rst_n) begin
+      user = m_axis_req.tuser;
+      v    = int'(user[TuserVcLsb+:2]);
+
+      // First appearance of a message start
+      if (m_axis_req.tvalid && !hold_prev && user[TuserStart]) begin
+        if (!vc_ready_prev[v]) begin
+          $fatal(1, "[%0d] message started on VC %0d while m_vc_ready was low", cycle, v);
+        end
+        id = int'(m_axis_req.tdata[31:0]);
+        if ((phase == 0) && (id < int'(MaxMessages)) && (msg_sent_cycle[id] >= 0)) begin
+          latency = cycle - msg_sent_cycle[id];
+          half    = (msg_last_slot[id] < SlotsPerHalf) ? 0 : 1;
+          if (latency < lat_min[half]) lat_min[half] = latency;
+          if (latency > lat_max[half]) lat_max[half] = latency;
+          lat_count[half]++;
+        end
+      end
+
+      if (m_axis_req.tvalid && m_axis_rsp.tready) begin
+        // Keep is whole granules from byte 0
+        granules = 0;
+        for (int k = 0; k < BeatGranules; k++) begin
+          if (m_axis_req.tkeep[k*GranuleBytes+:GranuleBytes] == '1) begin
+            if (granules != k) $fatal(1, "[%0d] TKEEP not contiguous", cycle);
+            granules++;
+          end else if (m_axis_req.tkeep[k*GranuleBytes+:GranuleBytes] != '0) begin
+            $fatal(1, "[%0d] TKEEP not granule-aligned", cycle);
+          end
+        end
+        if ((granules == 0) || (!m_axis_req.tlast && (granules != BeatGranules))) begin
+          $fatal(1, "[%0d] TKEEP %0d granules on a beat with TLAST %0d", cycle, granules,
+                 m_axis_req.tlast);
+        end
+
+        // Message framing and contents
+        if (user[TuserStart]) begin
+          if (mon_in_msg) $fatal(1, "[%0d] start inside a message", cycle);
+          mon_id     = take_expected(v, int'(m_axis_req.tdata[31:0]));
+          mon_k      = 0;
+          mon_vc     = v;
+          mon_in_msg = 1'b1;
+        end else if (!mon_in_msg || (v != mon_vc)) begin
+          $fatal(1, "[%0d] beat without a start on VC %0d", cycle, v);
+        end
+        for (int k = 0; k < granules; k++) begin
+          if (m_axis_req.tdata[k*GranuleBits+:GranuleBits] != granule_value(mon_id, mon_k)) begin
+            $fatal(1, "[%0d] message %0d granule %0d data mismatch", cycle, mon_id, mon_k);
+          end
+          mon_k++;
+        end
+        if (!m_axis_req.tlast && user[TuserError]) begin
+          $fatal(1, "[%0d] error bit before the last beat", cycle);
+        end
+        if (mon_k > msg_len[mon_id]) $fatal(1, "[%0d] message %0d too long", cycle, mon_id);
+        if (m_axis_req.tlast) begin
+          if (mon_k != msg_len[mon_id]) begin
+            $fatal(1, "[%0d] message %0d ended after %0d of %0d granules", cycle, mon_id, mon_k,
+                   msg_len[mon_id]);
+          end
+          if (user[TuserError] != msg_cut[mon_id]) begin
+            $fatal(1, "[%0d] message %0d error bit %0d, cut %0d", cycle, mon_id, user[TuserError],
+                   msg_cut[mon_id]);
+          end
+          cut_delivered += int'(msg_cut[mon_id]);
+          void'(expq[v].pop_front());
+          mon_in_msg = 1'b0;
+          delivered++;
+          last_progress = cycle;
+        end
+      end
+      hold_prev     = m_axis_req.tvalid && !m_axis_rsp.tready;
+      vc_ready_prev = m_vc_ready;
+    end
+  end
+
+  // Check engine-mode granules
+  bit red_in_msg = 1'b0;
+  int red_id;
+  int red_k;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < SlotsPerHalf; i++) begin
+        if (red_granules[i].valid) begin
+          if (!engine || (red_granules[i].vc != VcReduction)) begin
+            $fatal(1, "[%0d] unexpected granule on red_granules", cycle);
+          end
+          if (red_granules[i].som) begin
+            if (red_in_msg) $fatal(1, "[%0d] red_granules start inside a message", cycle);
+            red_id     = take_expected(int'(VcReduction), int'(red_granules[i].data[31:0]));
+            red_k      = 0;
+            red_in_msg = 1'b1;
+          end else if (!red_in_msg) begin
+            $fatal(1, "[%0d] red_granules granule outside a message", cycle);
+          end
+          if (red_granules[i].data != granule_value(red_id, red_k)) begin
+            $fatal(1, "[%0d] red message %0d granule %0d mismatch", cycle, red_id, red_k);
+          end
+          red_k++;
+          if (red_granules[i].eom != (red_k == msg_len[red_id])) begin
+            $fatal(1, "[%0d] red message %0d end flag wrong at granule %0d", cycle, red_id,
+                   red_k - 1);
+          end
+          if (red_granules[i].eom) begin
+            void'(expq[int'(VcReduction)].pop_front());
+            red_in_msg = 1'b0;
+            delivered_red++;
+            last_progress = cycle;
+          end
+        end
+      end
+    end
+  end
+
+  // Coverage of the internal paths
+  logic [SeqBits-1:0] release_prev = '0;
+  bit reinit_prev = 1'b0;
+  int cov_straight = 0;
+  int cov_store = 0;
+  int cov_drain = 0;
+  int cov_commit[NumVcs];
+  int cov_recommit[NumVcs];
+  int cov_read[NumVcs];
+  int cov_evict[NumVcs];
+  int cov_restore[NumVcs];
+  int max_occupancy[NumVcs];
+
+  always @(posedge clk) begin
+    logic [SeqBits-1:0] hole_offset;
+    logic [SeqBits-1:0] top_offset;
+    if (rst_n) begin
+      cov_straight += int'(dut.u_reorder.straight);
+      cov_store += int'(dut.u_reorder.store);
+      cov_drain += int'(dut.u_reorder.drain);
+      // The hole pointer is registered, so it may trail release by one cycle
+      hole_offset = hole_seq - release_prev;
+      top_offset  = top_seq - release_prev;
+      if (!reinit_prev && ((hole_offset > top_offset) ||
+                           (top_offset > SeqBits'(WindowFlits + 1)))) begin
+        $fatal(1, "[%0d] pointers out of order: release %0d hole %0d top %0d", cycle, release_seq,
+               hole_seq, top_seq);
+      end
+      release_prev = release_seq;
+      reinit_prev  = link.reinit;
+    end
+  end
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_cov
+    initial begin
+      cov_commit[v]    = 0;
+      cov_recommit[v]  = 0;
+      cov_read[v]      = 0;
+      cov_evict[v]     = 0;
+      cov_restore[v]   = 0;
+      max_occupancy[v] = 0;
+    end
+    always @(posedge clk) begin
+      int occupancy;
+      if (rst_n) begin
+        cov_commit[v] += int'(dut.g_vc[v].u_buffer.commit_write);
+        cov_recommit[v] += int'(dut.g_vc[v].u_buffer.recommit);
+        cov_read[v] += int'(dut.g_vc[v].u_buffer.read_issue);
+        cov_evict[v] += int'(dut.g_vc[v].u_buffer.evict_copy != '0);
+        cov_restore[v] += int'(dut.g_vc[v].u_buffer.restore_issue);
+        occupancy = (int'(dut.g_vc[v].u_buffer.wp_q) - int'(dut.g_vc[v].u_buffer.rp_q)) &
+                    (2 * int'(BufferGranules) - 1);
+        if (occupancy > max_occupancy[v]) max_occupancy[v] = occupancy;
+      end
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > CycleLimit) $fatal(1, "watchdog: cycle limit reached");
+    if (rst_n && ((cycle - last_progress) > StallLimit)) begin
+      $fatal(1, "watchdog: no delivery for %0d cycles in phase %0d (release %0d top %0d)",
+             StallLimit, phase, release_seq, top_seq);
+    end
+  end
+
+  // Phases
+  function automatic bit drained();
+    bit empty;
+    empty = !cur_open && (resendq.size() == 0) && (next_seq == ack);
+    for (int v = 0; v < NumVcs; v++) begin
+      empty = empty && (txq[v].size() == 0) && (expq[v].size() == 0);
+    end
+    return empty && (generated_in_phase >= phase_target);
+  endfunction
+
+  task automatic run_phase(int number, int messages);
+    phase              = number;
+    phase_target       = messages;
+    generated_in_phase = 0;
+    last_progress      = cycle;
+    while (!drained()) begin
+      @(posedge clk);
+      if ((cycle % 5000) == 0) begin
+        $display("[%0d] phase %0d: %0d delivered, %0d on red_granules, release %0d top %0d", cycle,
+                 phase, delivered, delivered_red, release_seq, top_seq);
+      end
+    end
+    repeat (50) @(posedge clk);
+    $display("[%0d] phase %0d done: %0d delivered, %0d on red_granules", cycle, phase, delivered,
+             delivered_red);
+  endtask
+
+  initial begin
+    wait (rst_n);
+
+    // Latency with no errors and no backpressure, one message pair at a time
+    $display("[%0d] phase 0: latency", cycle);
+    idle_permille = 0;
+    for (int n = 0; n < 60; n++) begin
+      phase_target       = 0;
+      generated_in_phase = 0;
+      phase              = 0;
+      for (int m = 0; m < 2; m++) begin
+        msg_len[next_id]        = 1 + ($urandom % 7);
+        msg_vc[next_id]         = (n + 2 * m) % NumVcs;
+        msg_sent_cycle[next_id] = -1;
+        msg_cut[next_id]        = 1'b0;
+        txq[msg_vc[next_id]].push_back(next_id);
+        next_id++;
+      end
+      while (!drained()) @(posedge clk);
+      repeat (10) @(posedge clk);
+    end
+    $display(
+      "[%0d] latency, flit to first beat, message ending in the first half: %0d..%0d cycles (%0d messages)",
+      cycle, lat_min[0], lat_max[0], lat_count[0]);
+    $display(
+      "[%0d] latency, flit to first beat, message ending in the second half: %0d..%0d cycles (%0d messages)",
+      cycle, lat_min[1], lat_max[1], lat_count[1]);
+    if ((lat_count[0] == 0) || (lat_count[1] == 0)) $fatal(1, "latency not measured");
+    if ((lat_max[0] > LatencyBudget) || (lat_max[1] > LatencyBudget)) begin
+      $fatal(1, "latency above the %0d-cycle budget", LatencyBudget);
+    end
+
+    // Link mode with losses, duplicates, out-of-window flits and backpressure
+    loss_permille        = 30;
+    header_loss_permille = 30;
+    dup_permille         = 20;
+    oow_permille         = 10;
+    cut_permille         = 20;
+    bad_permille         = 20;
+    bubble_permille      = 50;
+    idle_permille        = 50;
+    backpressure         = 1'b1;
+    $display("[%0d] phase 1: link mode, errors and backpressure", cycle);
+    run_phase(1, 3000);
+
+    // Engine mode, VC 2 on red_granules
+    engine           = 1'b1;
+    ctrl.engine_mode = 1'b1;
+    $display("[%0d] phase 2: engine mode", cycle);
+    run_phase(2, 3000);
+    engine           = 1'b0;
+    ctrl.engine_mode = 1'b0;
+    repeat (10) @(posedge clk);
+
+    // Link re-initializations in mid-traffic
+    $display("[%0d] phase 3: re-initialization", cycle);
+    reinit_at.push_back(cycle + 3000);
+    reinit_at.push_back(cycle + 9000);
+    run_phase(3, 3000);
+    if (reinit_at.size() != 0) $fatal(1, "re-initialization not exercised");
+
+    // Re-initializations that cut a long message after all its flits so far arrived
+    begin
+      int lost_before;
+      int pulses_before;
+      lost_before          = lost_seen;
+      pulses_before        = count_lost;
+      loss_permille        = 0;
+      header_loss_permille = 0;
+      dup_permille         = 0;
+      oow_permille         = 0;
+      bad_permille         = 0;
+      cut_permille         = 0;
+      long_messages        = 1'b1;
+      deep_reinits         = 12;
+      $display("[%0d] phase 4: re-initialization inside long messages", cycle);
+      run_phase(4, 1500);
+      if (deep_reinits != 0) $fatal(1, "only %0d of 12 deep re-initializations ran", deep_done);
+      if ((lost_seen - lost_before) != deep_done) begin
+        $fatal(1, "%0d messages lost in phase 4, expected %0d", lost_seen - lost_before, deep_done);
+      end
+      if ((count_lost - pulses_before) != deep_done) begin
+        $fatal(1, "%0d lost_message pulses in phase 4, expected %0d", count_lost - pulses_before,
+               deep_done);
+      end
+    end
+
+    // Bursts of lost flits with the replay timer off, recovered by NAKs alone
+    replay_period = 1000000;
+    long_messages = 1'b0;
+    foreach (burst_lengths[b]) begin
+      int lost_total;
+      for (int q = 0; q < 1024; q++) begin
+        nak_count[q]  = 0;
+        burst_lost[q] = 1'b0;
+      end
+      burst_start = cycle + 300;
+      burst_left  = burst_lengths[b];
+      $display("[%0d] phase 5: burst of %0d lost flits", cycle, burst_lengths[b]);
+      run_phase(5, 500);
+      lost_total = 0;
+      for (int q = 0; q < 1024; q++) begin
+        lost_total += int'(burst_lost[q]);
+        if (nak_count[q] != int'(burst_lost[q])) begin
+          $fatal(1, "sequence %0d NAKed %0d times, lost %0d", q, nak_count[q], burst_lost[q]);
+        end
+      end
+      $display("[%0d] burst of %0d flits: %0d data flits lost, each NAKed exactly once", cycle,
+               burst_lengths[b], lost_total);
+      if (lost_total < burst_lengths[b] / 2) $fatal(1, "burst hit too few data flits");
+    end
+    replay_period = 240;
+
+    // Final counters
+    $display("flits sent %0d, resent %0d, NAKs %0d, good data flits %0d", flits_sent, resends,
+             count_nak, count_received);
+    $display("duplicates %0d (injected %0d), out of window %0d (injected %0d)", count_dup,
+             injected_dup, count_oow, injected_oow);
+    $display(
+      "delivered %0d on m_axis, %0d on red_granules, %0d lost to re-initialization (%0d lost_message pulses)",
+      delivered, delivered_red, lost_seen, count_lost);
+    $display("cut messages delivered with the error bit %0d", cut_delivered);
+    $display("reorder: %0d straight, %0d stored, %0d drained", cov_straight, cov_store, cov_drain);
+    for (int v = 0; v < NumVcs; v++) begin
+      $display(
+        "VC %0d buffer: peak %0d granules, %0d row writes, %0d rewrites after a cut, %0d row reads, %0d evicted rows kept, %0d restores",
+        v, max_occupancy[v], cov_commit[v], cov_recommit[v], cov_read[v], cov_evict[v],
+        cov_restore[v]);
+    end
+    if (count_oow != injected_oow) $fatal(1, "out_of_window count differs from injected");
+    if (count_dup < injected_dup) $fatal(1, "duplicates not all counted");
+    if (count_nak == 0) $fatal(1, "no NAK was sent");
+    if (delivered_red == 0) $fatal(1, "nothing delivered on red_granules");
+    if (cut_delivered == 0) $fatal(1, "no cut message delivered");
+    if ((cov_restore[0] + cov_restore[1] + cov_restore[3]) == 0) begin
+      $fatal(1, "no row restored after a re-initialization");
+    end
+    if ((cov_store == 0) || (cov_drain == 0)) $fatal(1, "reorder RAM not exercised");
+    if ((max_occupancy[0] < NearFull) && (max_occupancy[1] < NearFull) &&
+        (max_occupancy[3] < NearFull)) begin
+      $fatal(1, "no receive buffer came near full");
+    end
+    $display("PASS tb_rx_order");
+    $finish;
+  end
+
+endmodule

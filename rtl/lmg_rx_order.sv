@@ -1,0 +1,194 @@
+// Receive ordering, unpacking and delivery of one port
+
+module lmg_rx_order
+  import lmg_pkg::*;
+#(
+  parameter type         axis_req_t     = lmg_pkg::lmg_axis_req_t,
+  parameter type         axis_rsp_t     = lmg_pkg::lmg_axis_rsp_t,
+  parameter int unsigned BufferGranules = 2048
+) (
+  input  logic                              clk,
+  input  logic                              rst_n,
+  input  lmg_rx_flit_t                      rx_flit,
+  /* verilator lint_off UNUSEDSIGNAL */  // only reinit and engine_mode act here
+  input  lmg_link_ctl_t                     link,
+  input  lmg_port_ctrl_t                    ctrl,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output lmg_rx_adv_t                       adv,
+  input  logic                              nak_taken,
+  output axis_req_t                         m_axis_req,
+  input  axis_rsp_t                         m_axis_rsp,
+  input  logic           [      NumVcs-1:0] m_vc_ready,
+  output lmg_granule_t   [SlotsPerHalf-1:0] red_granules,
+  output logic           [     SeqBits-1:0] release_seq,
+  output logic           [     SeqBits-1:0] top_seq,
+  output logic           [     SeqBits-1:0] hole_seq,
+  output logic                              flit_received,
+  output logic                              duplicate,
+  output logic                              out_of_window,
+  output logic                              nak_sent,
+  output logic                              lost_message
+);
+
+  localparam int unsigned PosBits = $clog2(SlotsPerHalf + 1);
+  localparam int unsigned DoneBits = $clog2(SlotsPerHalf + 2);
+  localparam int unsigned CountBits = $clog2(BeatGranules + 1);
+  localparam int unsigned LostBits = $clog2(NumVcs + 1);
+
+  logic                                                            order_valid;
+  lmg_body_t                                                       order_body;
+  logic                                                            nak_valid;
+  logic      [     SeqBits-1:0]                                    nak_seq;
+
+  logic      [SlotsPerHalf-1:0][ GranuleBits-1:0]                  unpack_data;
+  logic      [      NumVcs-1:0][SlotsPerHalf-1:0]                  unpack_keep;
+  logic      [SlotsPerHalf-1:0][     PosBits-1:0]                  unpack_pos;
+  logic      [SlotsPerHalf-1:0]                                    unpack_last;
+  logic      [SlotsPerHalf-1:0]                                    unpack_error;
+  logic      [      NumVcs-1:0][     PosBits-1:0]                  unpack_count;
+  logic      [      NumVcs-1:0]                                    unpack_fix_prev;
+  logic      [      NumVcs-1:0][     PosBits-1:0]                  unpack_drop;
+  logic      [      NumVcs-1:0][    DoneBits-1:0]                  unpack_done;
+  logic      [      NumVcs-1:0]                                    unpack_tail_valid;
+  logic      [      NumVcs-1:0][     PosBits-1:0]                  unpack_tail_pos;
+
+  logic      [      NumVcs-1:0]                                    beat_valid;
+  logic      [      NumVcs-1:0]                                    beat_start;
+  logic      [      NumVcs-1:0][BeatGranules-1:0][GranuleBits-1:0] beat_data;
+  logic      [      NumVcs-1:0][   CountBits-1:0]                  beat_count;
+  logic      [      NumVcs-1:0]                                    beat_last;
+  logic      [      NumVcs-1:0]                                    beat_error;
+  logic      [      NumVcs-1:0]                                    beat_take;
+  logic      [      NumVcs-1:0][  CreditBits-1:0]                  freed;
+  logic      [      NumVcs-1:0]                                    lost;
+  logic      [    LostBits-1:0]                                    lost_pending_q;
+  logic      [    LostBits-1:0]                                    lost_new;
+
+  // Sequence check and reorder buffer
+  lmg_rx_reorder u_reorder (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rx_flit      (rx_flit),
+    .reinit       (link.reinit),
+    .nak_taken    (nak_taken),
+    .out_valid    (order_valid),
+    .out_body     (order_body),
+    .nak_valid    (nak_valid),
+    .nak_seq      (nak_seq),
+    .release_seq  (release_seq),
+    .top_seq      (top_seq),
+    .hole_seq     (hole_seq),
+    .flit_received(flit_received),
+    .duplicate    (duplicate),
+    .out_of_window(out_of_window),
+    .nak_sent     (nak_sent)
+  );
+
+  // Unpack one half flit per cycle
+  lmg_rx_unpack u_unpack (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .flush         (link.reinit),
+    .engine_mode   (ctrl.engine_mode),
+    .in_valid      (order_valid),
+    .in_body       (order_body),
+    .out_data      (unpack_data),
+    .out_keep      (unpack_keep),
+    .out_pos       (unpack_pos),
+    .out_last      (unpack_last),
+    .out_error     (unpack_error),
+    .out_count     (unpack_count),
+    .out_fix_prev  (unpack_fix_prev),
+    .out_drop      (unpack_drop),
+    .out_done      (unpack_done),
+    .out_tail_valid(unpack_tail_valid),
+    .out_tail_pos  (unpack_tail_pos),
+    .red_granules  (red_granules)
+  );
+
+  // Receive buffer per VC
+  for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+    lmg_rx_buffer #(
+      .BufferGranules(BufferGranules)
+    ) u_buffer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .reinit       (link.reinit),
+      .wr_data      (unpack_data),
+      .wr_keep      (unpack_keep[v]),
+      .wr_pos       (unpack_pos),
+      .wr_last      (unpack_last),
+      .wr_error     (unpack_error),
+      .wr_count     (unpack_count[v]),
+      .wr_fix_prev  (unpack_fix_prev[v]),
+      .wr_drop      (unpack_drop[v]),
+      .wr_done      (unpack_done[v]),
+      .wr_tail_valid(unpack_tail_valid[v]),
+      .wr_tail_pos  (unpack_tail_pos[v]),
+      .beat_valid   (beat_valid[v]),
+      .beat_start   (beat_start[v]),
+      .beat_data    (beat_data[v]),
+      .beat_count   (beat_count[v]),
+      .beat_last    (beat_last[v]),
+      .beat_error   (beat_error[v]),
+      .beat_take    (beat_take[v]),
+      .freed        (freed[v]),
+      .lost_message (lost[v])
+    );
+  end
+
+  // Deliver to m_axis
+  lmg_rx_deliver #(
+    .axis_req_t(axis_req_t),
+    .axis_rsp_t(axis_rsp_t)
+  ) u_deliver (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .beat_valid(beat_valid),
+    .beat_start(beat_start),
+    .beat_data (beat_data),
+    .beat_count(beat_count),
+    .beat_last (beat_last),
+    .beat_error(beat_error),
+    .beat_take (beat_take),
+    .vc_ready  (m_vc_ready),
+    .m_axis_req(m_axis_req),
+    .m_axis_rsp(m_axis_rsp)
+  );
+
+  // Advertise the ACK point, NAK and credit limits
+  always_comb begin
+    adv           = '0;
+    adv.ack_seq   = release_seq;
+    adv.nak_valid = nak_valid;
+    adv.nak_seq   = nak_seq;
+    for (int v = 0; v < NumVcs; v++) begin
+      adv.credit_limit[v] = freed[v] + CreditBits'(BufferGranules);
+    end
+  end
+
+  // Pulse once per dropped message, several VCs may drop in one cycle
+  always_comb begin
+    lost_new = '0;
+    for (int v = 0; v < NumVcs; v++) begin
+      lost_new = lost_new + LostBits'(lost[v]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_pending_q <= '0;
+    end else begin
+      lost_pending_q <= lost_pending_q + lost_new - LostBits'(lost_pending_q != '0);
+    end
+  end
+
+  assign lost_message = lost_pending_q != '0;
+
+`ifndef SYNTHESIS
+  // Pending lost-message pulses never pile up
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(lost_pending_q) <= NumVcs + 1)
+  else $error("lmg_rx_order: lost-message pulses overflow");
+`endif
+
+endmodule

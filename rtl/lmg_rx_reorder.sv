@@ -1,0 +1,282 @@
+// Receive sequence check and reorder buffer
+
+module lmg_rx_reorder
+  import lmg_pkg::*;
+(
+  input  logic                       clk,
+  input  logic                       rst_n,
+  input  lmg_rx_flit_t               rx_flit,
+  input  logic                       reinit,
+  input  logic                       nak_taken,
+  output logic                       out_valid,
+  output lmg_body_t                  out_body,
+  output logic                       nak_valid,
+  output logic         [SeqBits-1:0] nak_seq,
+  output logic         [SeqBits-1:0] release_seq,
+  output logic         [SeqBits-1:0] top_seq,
+  output logic         [SeqBits-1:0] hole_seq,
+  output logic                       flit_received,
+  output logic                       duplicate,
+  output logic                       out_of_window,
+  output logic                       nak_sent
+);
+
+  localparam int unsigned SlotBits = WindowBits;
+  localparam logic [SeqBits-1:0] WindowSize = SeqBits'(WindowFlits);
+  localparam logic [SeqBits-1:0] BehindStart = SeqBits'((1 << SeqBits) - WindowFlits);
+
+  /* verilator lint_off UNUSEDSIGNAL */  // ACK, NAK and credit fields go to lmg_replay instead
+  lmg_flit_t                     flit;
+  lmg_header_t                   header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lmg_body_t                     body;
+
+  logic        [    SeqBits-1:0] release_q;
+  logic        [    SeqBits-1:0] top_q;
+  logic        [    SeqBits-1:0] frontier_q;
+  logic        [WindowFlits-1:0] held_q;
+  logic                          present_q;
+  logic                          straight_q;
+  lmg_body_t                     straight_body_q;
+  logic                          nak_pending_q;
+  logic        [    SeqBits-1:0] nak_seq_q;
+  logic        [    SeqBits-1:0] hole_q;
+
+  logic                          arrival;
+  logic                          arrival_data;
+  logic                          arrival_null;
+  logic        [    SeqBits-1:0] offset;
+  logic        [    SeqBits-1:0] top_offset;
+  logic        [    SeqBits-1:0] frontier_offset;
+  logic                          in_window;
+  logic                          behind;
+  logic                          slot_held;
+  logic                          release_held;
+  logic                          accept;
+  logic                          straight;
+  logic                          store;
+  logic                          drain;
+
+  logic        [    SeqBits-1:0] release_next;
+  logic        [    SeqBits-1:0] top_next;
+  logic        [    SeqBits-1:0] frontier_next;
+  logic        [    SeqBits-1:0] frontier_advanced;
+  logic        [    SeqBits-1:0] frontier_behind;
+  logic        [WindowFlits-1:0] held_next;
+  logic                          frontier_in_gap;
+  logic                          frontier_held;
+  logic                          frontier_arriving;
+  logic                          nak_slot_free;
+  logic                          nak_load;
+  logic                          frontier_step;
+
+  logic                          ram_req;
+  logic                          ram_we;
+  logic        [   SlotBits-1:0] ram_addr;
+  lmg_body_t                     ram_rdata;
+
+  // Decode the arriving flit
+  assign flit   = lmg_flit_t'(rx_flit.data);
+  assign header = flit.header;
+
+  always_comb begin
+    body          = '0;
+    body.key_slot = header.key_slot;
+    body.desc     = flit.desc;
+    body.slots    = {flit.slots_high, flit.slots_low};
+  end
+
+  // Classify against the window
+  assign arrival         = rx_flit.valid && rx_flit.good && !reinit;
+  assign arrival_data    = arrival && header.data;
+  assign arrival_null    = arrival && !header.data;
+  assign offset          = header.seq - release_q;
+  assign top_offset      = top_q - release_q;
+  assign frontier_offset = frontier_q - release_q;
+  assign in_window       = offset < WindowSize;
+  assign behind          = offset >= BehindStart;
+  assign slot_held       = held_q[header.seq[SlotBits-1:0]];
+  assign release_held    = held_q[release_q[SlotBits-1:0]];
+
+  assign accept          = arrival_data && in_window && !slot_held;
+  assign straight        = accept && (offset == '0) && (held_q == '0) && !present_q;
+  assign store           = accept && !straight;
+
+  // The unpacker is busy for the cycle after each presentation, so neither a straight flit nor a
+  // drain read may follow a presentation directly. A blocked flit at release is stored instead.
+  assign drain           = !reinit && !store && release_held && !present_q;
+
+  // Reorder RAM, one flit per word
+  assign ram_req         = store || drain;
+  assign ram_we          = store;
+  assign ram_addr        = store ? header.seq[SlotBits-1:0] : release_q[SlotBits-1:0];
+
+  lmg_ram_1p #(
+    .Depth(WindowFlits),
+    .Width(BodyBits)
+  ) u_reorder_ram (
+    .clk  (clk),
+    .req  (ram_req),
+    .we   (ram_we),
+    .addr (ram_addr),
+    .wdata(body),
+    .rdata(ram_rdata)
+  );
+
+  // Advance release and the held map
+  assign release_next = release_q + SeqBits'(straight || drain);
+
+  always_comb begin
+    held_next = held_q;
+    if (store) begin
+      held_next[header.seq[SlotBits-1:0]] = 1'b1;
+    end
+    if (drain) begin
+      held_next[release_q[SlotBits-1:0]] = 1'b0;
+    end
+  end
+
+  // Move top past new data and past null flits
+  always_comb begin
+    top_next = top_q;
+    if (accept && (offset >= top_offset)) begin
+      top_next = header.seq + 1'b1;
+    end else if (arrival_null && (offset <= WindowSize) && (offset > top_offset)) begin
+      top_next = header.seq;
+    end
+  end
+
+  // Walk the NAK frontier through the gap
+  assign frontier_in_gap = frontier_offset < top_offset;
+  assign frontier_held = held_q[frontier_q[SlotBits-1:0]];
+  assign frontier_arriving = accept && (header.seq == frontier_q);
+  assign nak_slot_free = !nak_pending_q || nak_taken;
+  assign nak_load = frontier_in_gap && !frontier_held && !frontier_arriving && nak_slot_free;
+  assign frontier_step = frontier_in_gap && (frontier_held || frontier_arriving || nak_slot_free);
+  assign frontier_advanced = frontier_q + SeqBits'(frontier_step);
+  assign frontier_behind = frontier_advanced - release_next;
+  assign frontier_next = frontier_behind[SeqBits-1] ? release_next : frontier_advanced;
+
+  // Sequence state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q     <= '0;
+      top_q         <= '0;
+      frontier_q    <= '0;
+      held_q        <= '0;
+      present_q     <= 1'b0;
+      straight_q    <= 1'b0;
+      nak_pending_q <= 1'b0;
+      nak_seq_q     <= '0;
+    end else if (reinit) begin
+      release_q     <= '0;
+      top_q         <= '0;
+      frontier_q    <= '0;
+      held_q        <= '0;
+      present_q     <= 1'b0;
+      straight_q    <= 1'b0;
+      nak_pending_q <= 1'b0;
+      nak_seq_q     <= '0;
+    end else begin
+      release_q  <= release_next;
+      top_q      <= top_next;
+      frontier_q <= frontier_next;
+      held_q     <= held_next;
+      present_q  <= straight || drain;
+      straight_q <= straight;
+      if (nak_load) begin
+        nak_pending_q <= 1'b1;
+        nak_seq_q     <= frontier_q;
+      end else if (nak_taken) begin
+        nak_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Hold a straight flit for the unpacker
+  always_ff @(posedge clk) begin
+    if (straight) begin
+      straight_body_q <= body;
+    end
+  end
+
+  assign out_valid = present_q;
+  assign out_body  = straight_q ? straight_body_q : ram_rdata;
+
+  // Find the oldest hole for keystream look-ahead
+  logic [WindowFlits-1:0] held_rotated;
+  logic [    SeqBits-1:0] first_free;
+  logic [    SeqBits-1:0] hole_next;
+
+  always_comb begin
+    for (int k = 0; k < WindowFlits; k++) begin
+      held_rotated[k] = held_q[SlotBits'(release_q[SlotBits-1:0]+SlotBits'(k))];
+    end
+  end
+
+  always_comb begin
+    first_free = WindowSize;
+    for (int k = WindowFlits - 1; k >= 0; k--) begin
+      if (!held_rotated[k]) begin
+        first_free = SeqBits'(k);
+      end
+    end
+    hole_next = (first_free < top_offset) ? release_q + first_free : release_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hole_q <= '0;
+    end else if (reinit) begin
+      hole_q <= '0;
+    end else begin
+      hole_q <= hole_next;
+    end
+  end
+
+  // Outputs
+  assign nak_valid     = nak_pending_q;
+  assign nak_seq       = nak_seq_q;
+  assign release_seq   = release_q;
+  assign top_seq       = top_q;
+  assign hole_seq      = hole_q;
+  assign flit_received = arrival_data;
+  assign duplicate     = arrival_data && ((in_window && slot_held) || behind);
+  assign out_of_window = arrival_data && !in_window && !behind;
+  assign nak_sent      = nak_taken && nak_pending_q;
+
+`ifndef SYNTHESIS
+  // Flits arrive at most every other cycle
+  assert property (@(posedge clk) disable iff (!rst_n) rx_flit.valid |=> !rx_flit.valid)
+  else $error("lmg_rx_reorder: flits on consecutive cycles");
+
+  // Pointer order release <= frontier <= top <= release + 256
+  assert property (@(posedge clk) disable iff (!rst_n) top_offset <= WindowSize)
+  else $error("lmg_rx_reorder: top beyond the window");
+
+  assert property (@(posedge clk) disable iff (!rst_n) frontier_offset <= top_offset)
+  else $error("lmg_rx_reorder: NAK frontier beyond top");
+
+  // Held flits lie in the window
+  assert property (@(posedge clk) disable iff (!rst_n) store |-> in_window && !slot_held)
+  else $error("lmg_rx_reorder: store outside the window or into a held slot");
+
+  // One RAM access and one presentation per cycle
+  assert property (@(posedge clk) disable iff (!rst_n) !(straight && drain))
+  else $error("lmg_rx_reorder: straight flit and drain together");
+
+  assert property (@(posedge clk) disable iff (!rst_n) present_q |=> !present_q)
+  else $error("lmg_rx_reorder: presentations on consecutive cycles");
+
+  // NAK handshake, held stable until taken
+  assert property (@(posedge clk) disable iff (!rst_n) nak_taken |-> nak_pending_q)
+  else $error("lmg_rx_reorder: NAK taken while none offered");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nak_pending_q && !nak_taken && !reinit |=> nak_pending_q && $stable(
+    nak_seq_q
+  ))
+  else $error("lmg_rx_reorder: offered NAK changed before it was taken");
+`endif
+
+endmodule

@@ -1,0 +1,206 @@
+// Receive unpacker, one half flit per cycle
+
+module lmg_rx_unpack
+  import lmg_pkg::*;
+#(
+  localparam int unsigned PosBits  = $clog2(SlotsPerHalf + 1),
+  localparam int unsigned DoneBits = $clog2(SlotsPerHalf + 2)
+) (
+  input  logic                                              clk,
+  input  logic                                              rst_n,
+  input  logic                                              flush,
+  input  logic                                              engine_mode,
+  input  logic                                              in_valid,
+  /* verilator lint_off UNUSEDSIGNAL */  // the key slot is used by lmg_sec only
+  input  lmg_body_t                                         in_body,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic         [SlotsPerHalf-1:0][ GranuleBits-1:0] out_data,
+  output logic         [      NumVcs-1:0][SlotsPerHalf-1:0] out_keep,
+  output logic         [SlotsPerHalf-1:0][     PosBits-1:0] out_pos,
+  output logic         [SlotsPerHalf-1:0]                   out_last,
+  output logic         [SlotsPerHalf-1:0]                   out_error,
+  output logic         [      NumVcs-1:0][     PosBits-1:0] out_count,
+  output logic         [      NumVcs-1:0]                   out_fix_prev,
+  output logic         [      NumVcs-1:0][     PosBits-1:0] out_drop,
+  output logic         [      NumVcs-1:0][    DoneBits-1:0] out_done,
+  output logic         [      NumVcs-1:0]                   out_tail_valid,
+  output logic         [      NumVcs-1:0][     PosBits-1:0] out_tail_pos,
+  output lmg_granule_t [SlotsPerHalf-1:0]                   red_granules
+);
+
+  localparam int unsigned LengthBits = $clog2(MaxMsgGranules + 1);
+
+  typedef lmg_desc_t [SlotsPerHalf-1:0] half_desc_t;
+  typedef logic [SlotsPerHalf-1:0][GranuleBits-1:0] half_data_t;
+
+  logic                                              second_q;
+  half_desc_t                                        second_desc_q;
+  half_data_t                                        second_data_q;
+  logic         [      NumVcs-1:0]                   open_q;
+  logic         [      NumVcs-1:0][  LengthBits-1:0] length_q;
+
+  logic                                              half_valid;
+  half_desc_t                                        desc;
+  half_data_t                                        data;
+
+  logic         [      NumVcs-1:0]                   open;
+  logic         [      NumVcs-1:0][  LengthBits-1:0] length;
+  logic         [      NumVcs-1:0][SlotsPerHalf-1:0] keep;
+  logic         [SlotsPerHalf-1:0][     PosBits-1:0] pos;
+  logic         [SlotsPerHalf-1:0]                   last;
+  logic         [SlotsPerHalf-1:0]                   error;
+  logic         [      NumVcs-1:0][     PosBits-1:0] count;
+  logic         [      NumVcs-1:0]                   fix_prev;
+  logic         [      NumVcs-1:0][     PosBits-1:0] drop;
+  logic         [      NumVcs-1:0][    DoneBits-1:0] done;
+  logic         [      NumVcs-1:0]                   tail_valid;
+  logic         [      NumVcs-1:0][     PosBits-1:0] tail_pos;
+  logic         [      NumVcs-1:0]                   has_prev;
+  logic         [      NumVcs-1:0][     PosBits-1:0] prev_slot;
+  lmg_granule_t [SlotsPerHalf-1:0]                   red;
+
+  // Select the half in work
+  assign half_valid = (in_valid || second_q) && !flush;
+  assign desc       = in_valid ? in_body.desc[SlotsPerHalf-1:0] : second_desc_q;
+  assign data       = in_valid ? in_body.slots[SlotsPerHalf-1:0] : second_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_q <= 1'b0;
+    end else begin
+      second_q <= in_valid && !flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      second_desc_q <= in_body.desc[NumSlots-1:SlotsPerHalf];
+      second_data_q <= in_body.slots[NumSlots-1:SlotsPerHalf];
+    end
+  end
+
+  // Frame the granules of each VC in slot order
+  always_comb begin
+    open       = open_q;
+    length     = length_q;
+    keep       = '0;
+    pos        = '0;
+    last       = '0;
+    error      = '0;
+    count      = '0;
+    fix_prev   = '0;
+    drop       = '0;
+    done       = '0;
+    tail_valid = '0;
+    tail_pos   = '0;
+    has_prev   = '0;
+    prev_slot  = '0;
+    red        = '0;
+    for (int i = 0; i < SlotsPerHalf; i++) begin
+      if (half_valid && desc[i].valid) begin
+        if (engine_mode && (desc[i].vc == VcReduction)) begin
+          red[i].valid = 1'b1;
+          red[i].som   = desc[i].som;
+          red[i].eom   = desc[i].eom;
+          red[i].vc    = desc[i].vc;
+          red[i].data  = data[i];
+        end else if (!desc[i].som && !open[desc[i].vc]) begin
+          drop[desc[i].vc] = drop[desc[i].vc] + 1'b1;
+        end else begin
+          // Cut an open message at a new start
+          if (desc[i].som && open[desc[i].vc]) begin
+            if (has_prev[desc[i].vc]) begin
+              last[prev_slot[desc[i].vc]]  = 1'b1;
+              error[prev_slot[desc[i].vc]] = 1'b1;
+            end else begin
+              fix_prev[desc[i].vc] = 1'b1;
+            end
+            done[desc[i].vc]       = done[desc[i].vc] + 1'b1;
+            tail_valid[desc[i].vc] = 1'b1;
+            tail_pos[desc[i].vc]   = count[desc[i].vc];
+          end
+
+          // Place the granule
+          keep[desc[i].vc][i] = 1'b1;
+          pos[i]              = count[desc[i].vc];
+          count[desc[i].vc]   = count[desc[i].vc] + 1'b1;
+          length[desc[i].vc]  = desc[i].som ? LengthBits'(1) : length[desc[i].vc] + 1'b1;
+          open[desc[i].vc]    = 1'b1;
+
+          // A message that reaches the maximum length without an end is closed with an error
+          // bit, so a partial message never starts more than two rows behind the write pointer.
+          if (desc[i].eom || (length[desc[i].vc] == LengthBits'(MaxMsgGranules))) begin
+            last[i]                = 1'b1;
+            error[i]               = !desc[i].eom;
+            open[desc[i].vc]       = 1'b0;
+            done[desc[i].vc]       = done[desc[i].vc] + 1'b1;
+            tail_valid[desc[i].vc] = 1'b1;
+            tail_pos[desc[i].vc]   = count[desc[i].vc];
+          end
+          has_prev[desc[i].vc]  = 1'b1;
+          prev_slot[desc[i].vc] = PosBits'(i);
+        end
+      end
+    end
+  end
+
+  // Framing state and stage outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q         <= '0;
+      length_q       <= '0;
+      out_keep       <= '0;
+      out_pos        <= '0;
+      out_last       <= '0;
+      out_error      <= '0;
+      out_count      <= '0;
+      out_fix_prev   <= '0;
+      out_drop       <= '0;
+      out_done       <= '0;
+      out_tail_valid <= '0;
+      out_tail_pos   <= '0;
+      red_granules   <= '0;
+    end else if (flush) begin
+      open_q         <= '0;
+      length_q       <= '0;
+      out_keep       <= '0;
+      out_count      <= '0;
+      out_fix_prev   <= '0;
+      out_drop       <= '0;
+      out_done       <= '0;
+      out_tail_valid <= '0;
+      red_granules   <= '0;
+    end else begin
+      open_q         <= open;
+      length_q       <= length;
+      out_keep       <= keep;
+      out_pos        <= pos;
+      out_last       <= last;
+      out_error      <= error;
+      out_count      <= count;
+      out_fix_prev   <= fix_prev;
+      out_drop       <= drop;
+      out_done       <= done;
+      out_tail_valid <= tail_valid;
+      out_tail_pos   <= tail_pos;
+      red_granules   <= red;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_data <= data;
+  end
+
+`ifndef SYNTHESIS
+  // A new flit only after both halves of the last one
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !second_q)
+  else $error("lmg_rx_unpack: new flit during a second half");
+
+  // Granules of one VC are counted once
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !flush |-> (32'(out_count[0]) + 32'(out_count[1]) + 32'(out_count[2]) + 32'(out_count[3])) <=
+      SlotsPerHalf)
+  else $error("lmg_rx_unpack: more granules placed than slots");
+`endif
+
+endmodule
