@@ -115,14 +115,22 @@ cases are handled as follows on ``s_axis``, each counted in a port counter:
 * A beat without the start bit while no message is open is dropped (``framing_error``). After
   a core reset this removes the tail of a message that the crossbar had started before it.
 
+A beat with the start bit closes an open message in the cycle in which it is first offered,
+whether or not TREADY is high then. TREADY is low in the first cycle after a core reset ends,
+and it can depend on the VC and start bit of the offered beat. ``tkeep_error`` counts once per
+rounded beat. On a re-initialization, messages already taken into flits are dropped and counted
+in ``lost_message``, while whole messages still waiting in the transmit queues are kept.
+
 ``s_vc_ready[v]`` is high when the transmit queue of VC ``v`` can take a whole 32-granule
 message. A source that starts a message while ``s_vc_ready`` of its VC is high will never see
 TREADY drop inside that message for lack of room. A source that ignores ``s_vc_ready`` may
 stall the shared stream.
 
 The tile starts delivering a message on ``m_axis`` on VC ``v`` only while ``m_vc_ready[v]`` is
-high, and then runs it to TLAST under TREADY. A stalled VC never blocks another VC at either
-interface. Messages of different VCs are delivered in any order relative to each other. Within
+high, and then runs it to TLAST under TREADY. ``m_vc_ready`` is sampled one cycle before the
+first beat is presented, so a message can start in the cycle after ``m_vc_ready[v]`` falls. A
+message is presented only when it is complete in the receive buffer. A stalled VC never blocks
+another VC at either interface. Messages of different VCs are delivered in any order relative to each other. Within
 one port and VC, messages are delivered exactly once and in the order in which they were
 accepted by the peer tile's ``s_axis`` of the same port number.
 
@@ -173,6 +181,10 @@ Descriptor ``i`` (flit bits ``48+5i+4`` to ``48+5i``) describes slot ``i``: bit 
 stream of valid slots, in slot order and then flit sequence order. A message may span flits,
 and messages of different VCs may follow each other inside one flit. In the security build,
 slot 13 carries the 16-byte GCM tag and descriptor 13 is zero.
+
+A receiver that gets a first half while it holds another first half keeps the newer one, and
+a second half without a first half is dropped. A flit with an uncorrectable codeword is counted
+in ``fec_uncorrectable`` and not in ``crc_error``.
 
 The CRC is CRC-64/XZ: polynomial 0x42F0E1EBA9EA3693 (ECMA-182), reflected input and output,
 initial value and final XOR all ones. Its check value for the ASCII string ``123456789`` is
@@ -231,6 +243,181 @@ Each receive buffer then keeps its complete messages and drops a partial one at 
 ends it with the TUSER error bit if its delivery has started. Each transmitter drops the rest of
 a partly sent message, so traffic restarts on a message boundary. Lost messages are counted in
 ``lost_message``. Exactly-once delivery holds across retrains, not across a reset of the peer.
+
+Training and link states
+------------------------
+
+This section gives the training word and the rules by which the two ends of a link train,
+resync and re-initialize.
+
+Training word
+~~~~~~~~~~~~~
+
+A training word is one 256-bit lane word. Byte i is lane bits 8i+7 to 8i.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 15
+     - Pattern, the 64-bit constant 0xD3A56C1E2B97F048 twice, each copy little-endian (byte 0 is
+       0x48, byte 7 is 0xD3)
+   * - 16
+     - Bits 1:0 lane number of the transmitting lane, bits 7:2 zero
+   * - 17
+     - Index, incremented by one (modulo 256) for every training word the port sends and equal on
+       all four lanes of one cycle
+   * - 18
+     - Flags: bit 0 phase (0 TS1, 1 TS2), bit 1 fresh-init, bit 2 re-initialization acknowledge,
+       bit 3 security build, bit 4 engine mode of this port for inbound VC 2, bits 7:5 zero
+   * - 19 to 27
+     - Zero
+   * - 28 to 31
+     - CRC-32 of bytes 0 to 27, least significant byte in byte 28
+
+The CRC is the reflected CRC-32 with polynomial 0xEDB88320 and initial value and final XOR all
+ones (the zlib ``crc32`` function). A lane word is a good training word when its pattern, CRC and
+zero fields all match. A lane word whose pattern matches is treated as a training word by the flit
+phase rule even if its CRC fails.
+
+Transmit rules
+~~~~~~~~~~~~~~
+
+- A port whose link is disabled sends nothing (``tx_lane_valid`` low).
+- A port in training sends a training word on every lane in every cycle, with the lane number of
+  each lane, one index for all lanes and the current flags.
+- A port switches from training words to flits only at a first half, and every lane switches in
+  the same cycle. The first flit word it sends is half 0 of a flit.
+
+Receive rules
+~~~~~~~~~~~~~
+
+- A receive cycle counts toward confirmation when all four lanes carry good training words with
+  equal flags. Skew is the number of cycles by which a lane carries a given index before the
+  latest lane. Lane order is straight when receive lane L carries lane number L, reversed when it
+  carries 3-L.
+- Training words are acted on only after eight consecutive counting cycles with equal flags, lane
+  order and skews. Cycles with no valid lane do not break the run. A cycle that carries any other
+  lane content ends the run.
+- A confirmed cycle with a skew above 8 on any lane, or a lane order that is neither straight nor
+  reversed, fails training. ``STATUS`` bit 4 is then set until training next completes,
+  and ``STATUS`` bits 31:16 shows the measured skews (15 for a skew that cannot be measured). The
+  port keeps retrying.
+- Once a TS2 cycle has been confirmed, the first aligned cycle with a valid word and no training
+  pattern on any lane is half 0 of the first flit. After that the half index alternates on
+  every valid half. A cycle with no valid word on any lane is a bubble (the receive half low) and
+  keeps the phase. While flits are received, a cycle of good training words on every valid lane
+  is dropped.
+- Receive latency is 2 cycles from a word on the latest lane to the FEC decoder.
+
+Training handshake
+~~~~~~~~~~~~~~~~~~
+
+1. When enabled, a port enters training (from reset) or retrain (from resync or active) in TS1
+   and clears its receive lock.
+2. It sends TS1 until it has confirmed the peer's training words (TS1 or TS2), then sends TS2.
+   Its acknowledge flag is the peer's confirmed fresh-init flag, and 0 until it has confirmed.
+3. The exit condition holds while the confirmed peer words are TS2 and the peer's acknowledge flag
+   equals the local fresh-init flag. After the condition has held for 32 consecutive cycles the
+   port enters resync. If the condition drops, the count restarts.
+4. A confirmed training failure sends the port back to TS1 and clears its lock.
+
+Because the peer must confirm 32 identical TS2 words, and each side requires the other's
+acknowledge to match its own fresh-init flag, both sides decide on the same re-initialization.
+
+Resync and active
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - ``flit_enable``
+     - ``data_enable``
+     - ``resync``
+   * - reset, training, retrain
+     - 0
+     - 0
+     - 0
+   * - resync
+     - 1
+     - 0
+     - 1
+   * - active
+     - 1
+     - 1
+     - 0
+
+In resync the port sends flits (null flits with the resync flag, as the other units produce them)
+until it receives a CRC-good flit (a CRC-good flit). It then pulses a rewind for one cycle,
+in the first active cycle, and goes active. The reorder buffer and all sequence state are kept
+through a retrain. ``STATUS`` bits 5 and 6 are taken from the confirmed
+peer flags when training completes and hold until the next completion, so a change of
+``PORT_CTRL.engine_mode`` reaches the peer only through a retrain.
+
+Re-initialization
+~~~~~~~~~~~~~~~~~
+
+A core reset sets the fresh-init flag of the port. The flag is cleared when the port next goes
+active. When training completes and either the local fresh-init flag or the peer's confirmed
+fresh-init flag is set, a re-initialization pulses for one cycle in the first resync cycle. Both sides
+come to the same decision (see the training handshake), and a link that comes up for the first
+time after both sides were reset is re-initialized on both sides. If the peer completes its
+re-initialization but this side misses the end of training, the peer's fresh-init flag is still
+set at the next training, so this side re-initializes then.
+
+Retrain triggers
+~~~~~~~~~~~~~~~~
+
+In resync or active, any of the following starts a retrain and pulses the ``retrain`` counter once, in
+the first retrain cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Trigger
+     - Condition
+   * - Software
+     - ``PORT_CTRL.retrain`` written
+   * - Replay
+     - the replay timer expired ``REPLAY`` bits 23:16 times without ACK progress
+   * - Heartbeat
+     - No a CRC-good flit for ``HEARTBEAT`` cycles since the last one or since entering
+       resync (0 disables)
+   * - Loss of flit lock
+     - ``LOCK_LOSS`` consecutive flits with a CRC error or an uncorrectable codeword and no
+       a CRC-good flit between them (0 disables)
+   * - Error rate
+     - More than the ``ERROR_WINDOW`` threshold flits with a CRC error or an uncorrectable codeword within a
+       window of 2^k (``ERROR_WINDOW`` bits 4:0) received flits. A received flit is one pulse of
+       a CRC-good flit, a CRC error or an uncorrectable codeword. Windows restart when full and on
+       every entry to resync.
+   * - Peer retrain
+     - The peer's TS1 words are confirmed
+
+``PORT_CTRL.enable`` low puts the port in the reset state in the next cycle from any state and holds the
+lanes idle from the cycle after. Sequence state is kept, so enabling the port again retrains
+without re-initialization unless the peer was reset.
+
+Status
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``link_state``
+     - Current ``lmg_link_e``
+   * - ``lane_reversed``
+     - Lane order in use
+   * - ``training_failed``
+     - Set by a training failure, cleared when training completes
+   * - ``lane_skew``
+     - Skew of each receive lane in cycles, from the last confirmed cycle
+   * - ``peer_engine_mode``, ``peer_sec``
+     - Peer flags taken when training last completed
 
 Reduction engine
 ----------------
@@ -405,7 +592,7 @@ i    Counter               Counts
 14   fec_uncorrectable     Received flits with an uncorrectable codeword
 15   fec_corrected         Received flits with at least one corrected symbol
 16   crc_error             Received flits whose CRC failed
-17   flit_received         Good data flits received
+17   flit_received         Good data flits received, duplicates included
 18   flit_sent             Flits sent, null flits included
 ==== ===================== ================================================================
 

@@ -263,174 +263,5 @@ lane order and a skew of nine.
    * - Skew and order configurations brought up from reset
      - 53 (zero skew, 36 swept, 16 random)
 
-Specification
--------------
-
-Training word
-~~~~~~~~~~~~~
-
-A training word is one 256-bit lane word. Byte i is lane bits 8i+7 to 8i.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Bytes
-     - Field
-   * - 0 to 15
-     - Pattern, the 64-bit constant 0xD3A56C1E2B97F048 twice, each copy little-endian (byte 0 is
-       0x48, byte 7 is 0xD3)
-   * - 16
-     - Bits 1:0 lane number of the transmitting lane, bits 7:2 zero
-   * - 17
-     - Index, incremented by one (modulo 256) for every training word the port sends and equal on
-       all four lanes of one cycle
-   * - 18
-     - Flags: bit 0 phase (0 TS1, 1 TS2), bit 1 fresh-init, bit 2 re-initialization acknowledge,
-       bit 3 security build, bit 4 engine mode of this port for inbound VC 2, bits 7:5 zero
-   * - 19 to 27
-     - Zero
-   * - 28 to 31
-     - CRC-32 of bytes 0 to 27, least significant byte in byte 28
-
-The CRC is the reflected CRC-32 with polynomial 0xEDB88320 and initial value and final XOR all
-ones (the zlib ``crc32`` function). A lane word is a good training word when its pattern, CRC and
-zero fields all match. A lane word whose pattern matches is treated as a training word by the flit
-phase rule even if its CRC fails.
-
-Transmit rules
-~~~~~~~~~~~~~~
-
-- A port whose link is disabled sends nothing (``tx_lane_valid`` low).
-- A port in training sends a training word on every lane in every cycle, with the lane number of
-  each lane, one index for all lanes and the current flags.
-- A port switches from training words to flits only at a first half, and every lane switches in
-  the same cycle. The first flit word it sends is half 0 of a flit.
-
-Receive rules
-~~~~~~~~~~~~~
-
-- A receive cycle counts toward confirmation when all four lanes carry good training words with
-  equal flags. Skew is the number of cycles by which a lane carries a given index before the
-  latest lane. Lane order is straight when receive lane L carries lane number L, reversed when it
-  carries 3-L.
-- Training words are acted on only after eight consecutive counting cycles with equal flags, lane
-  order and skews. Cycles with no valid lane do not break the run. A cycle that carries any other
-  lane content ends the run.
-- A confirmed cycle with a skew above 8 on any lane, or a lane order that is neither straight nor
-  reversed, fails training. ``status.training_failed`` is then set until training next completes,
-  and ``status.lane_skew`` shows the measured skews (15 for a skew that cannot be measured). The
-  port keeps retrying.
-- Once a TS2 cycle has been confirmed, the first aligned cycle with a valid word and no training
-  pattern on any lane is half 0 of the first flit. After that ``rx_half.second`` alternates on
-  every valid half. A cycle with no valid word on any lane is a bubble (``rx_half.valid`` low) and
-  keeps the phase. While flits are received, a cycle of good training words on every valid lane
-  is dropped.
-- Receive latency is 2 cycles from a word on the latest lane to ``rx_half``.
-
-Training handshake
-~~~~~~~~~~~~~~~~~~
-
-1. When enabled, a port enters training (from reset) or retrain (from resync or active) in TS1
-   and clears its receive lock.
-2. It sends TS1 until it has confirmed the peer's training words (TS1 or TS2), then sends TS2.
-   Its acknowledge flag is the peer's confirmed fresh-init flag, and 0 until it has confirmed.
-3. The exit condition holds while the confirmed peer words are TS2 and the peer's acknowledge flag
-   equals the local fresh-init flag. After the condition has held for 32 consecutive cycles the
-   port enters resync. If the condition drops, the count restarts.
-4. A confirmed training failure sends the port back to TS1 and clears its lock.
-
-Because the peer must confirm 32 identical TS2 words, and each side requires the other's
-acknowledge to match its own fresh-init flag, both sides decide on the same re-initialization.
-
-Resync and active
-~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - State
-     - ``flit_enable``
-     - ``data_enable``
-     - ``resync``
-   * - reset, training, retrain
-     - 0
-     - 0
-     - 0
-   * - resync
-     - 1
-     - 0
-     - 1
-   * - active
-     - 1
-     - 1
-     - 0
-
-In resync the port sends flits (null flits with the resync flag, as the other units produce them)
-until it receives a CRC-good flit (``rx_ctl.valid``). It then pulses ``link.rewind`` for one cycle,
-in the first active cycle, and goes active. The reorder buffer and all sequence state are kept
-through a retrain. ``link.peer_engine_mode`` and ``link.peer_sec`` are taken from the confirmed
-peer flags when training completes and hold until the next completion, so a change of
-``ctrl.engine_mode`` reaches the peer only through a retrain.
-
-Re-initialization
-~~~~~~~~~~~~~~~~~
-
-A core reset sets the fresh-init flag of the port. The flag is cleared when the port next goes
-active. When training completes and either the local fresh-init flag or the peer's confirmed
-fresh-init flag is set, ``link.reinit`` pulses for one cycle in the first resync cycle. Both sides
-come to the same decision (see the training handshake), and a link that comes up for the first
-time after both sides were reset is re-initialized on both sides. If the peer completes its
-re-initialization but this side misses the end of training, the peer's fresh-init flag is still
-set at the next training, so this side re-initializes then.
-
-Retrain triggers
-~~~~~~~~~~~~~~~~
-
-In resync or active, any of the following starts a retrain and pulses ``retrain_event`` once, in
-the first retrain cycle.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Trigger
-     - Condition
-   * - Software
-     - ``ctrl.retrain`` high
-   * - Replay
-     - ``replay_retrain`` high
-   * - Heartbeat
-     - No ``rx_ctl.valid`` for ``ctrl.heartbeat_period`` cycles since the last one or since entering
-       resync (0 disables)
-   * - Loss of flit lock
-     - ``ctrl.lock_loss_run`` consecutive flits with ``crc_error`` or ``fec_uncorrectable`` and no
-       ``rx_ctl.valid`` between them (0 disables)
-   * - Error rate
-     - More than ``ctrl.error_threshold`` flits with ``crc_error`` or ``fec_uncorrectable`` within a
-       window of 2^``ctrl.error_window_log2`` received flits. A received flit is one pulse of
-       ``rx_ctl.valid``, ``crc_error`` or ``fec_uncorrectable``. Windows restart when full and on
-       every entry to resync.
-   * - Peer retrain
-     - The peer's TS1 words are confirmed
-
-``ctrl.enable`` low puts the port in the reset state in the next cycle from any state and holds the
-lanes idle from the cycle after. Sequence state is kept, so enabling the port again retrains
-without re-initialization unless the peer was reset.
-
-Status
-~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Value
-   * - ``link_state``
-     - Current ``lmg_link_e``
-   * - ``lane_reversed``
-     - Lane order in use
-   * - ``training_failed``
-     - Set by a training failure, cleared when training completes
-   * - ``lane_skew``
-     - Skew of each receive lane in cycles, from the last confirmed cycle
-   * - ``peer_engine_mode``, ``peer_sec``
-     - Peer flags taken when training last completed
+The training word format and the training, resync and re-initialization rules are part of the
+interface specification (section Training and link states).
