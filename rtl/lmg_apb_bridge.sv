@@ -177,7 +177,8 @@ module lmg_apb_bridge
 `ifndef SYNTHESIS
   // Held request fields stay stable while the request is up
   assert property (@(posedge pclk) disable iff (!presetn)
-    (apb_state == ApbWait) |-> $stable(hold_addr) && $stable(hold_wdata))
+    (apb_state == ApbWait) && ($past(apb_state) == ApbWait) |->
+      $stable(hold_addr) && $stable(hold_wdata))
   else $error("lmg_apb_bridge: request changed while in flight");
 
   // One completion per access

@@ -1,0 +1,80 @@
+#!/usr/bin/env python3
+"""AES-256-GCM flit vectors for the lmg_sec unit testbench.
+
+Writes keys.hex (key and salt per key set) and records.hex (one flit per line) into the
+directory given as the first argument. Ciphertext and tags come from the AESGCM class of the
+cryptography package.
+"""
+
+import os
+import random
+import sys
+
+from cryptography.hazmat.primitives.ciphers.aead import AESGCM
+
+SEED = 20240611
+DATA_SLOTS = 13
+SLOT_BYTES = 16
+DESC_BYTES = 10
+
+# Record ranges: (key set, key slot, first extended sequence, count)
+PLAN = [
+    (0, 0, 0, 1100),
+    (1, 1, 1100, 140),
+    (2, 0, 0, 20),
+]
+
+
+def aad_bytes(ext, slot, desc):
+    return ext.to_bytes(8, "big") + bytes([slot]) + desc
+
+
+def random_desc(rng):
+    value = 0
+    for index in range(DATA_SLOTS):
+        valid = rng.randrange(2)
+        vc = rng.randrange(4)
+        som = rng.randrange(2)
+        eom = rng.randrange(2)
+        field = valid | (vc << 1) | (som << 3) | (eom << 4)
+        value |= field << (5 * index)
+    return value.to_bytes(DESC_BYTES, "little")
+
+
+def main():
+    out_dir = sys.argv[1]
+    os.makedirs(out_dir, exist_ok=True)
+    rng = random.Random(SEED)
+
+    keys = []
+    for _ in range(3):
+        keys.append((bytes(rng.randrange(256) for _ in range(32)), rng.randrange(1 << 32)))
+    with open(os.path.join(out_dir, "keys.hex"), "w") as handle:
+        for key, salt in keys:
+            handle.write(f"{key.hex()}{salt:08x}\n")
+    print(f"gen: {len(keys)} key sets")
+
+    count = 0
+    with open(os.path.join(out_dir, "records.hex"), "w") as handle:
+        for key_set, slot, first, number in PLAN:
+            key, salt = keys[key_set]
+            cipher = AESGCM(key)
+            for ext in range(first, first + number):
+                desc = random_desc(rng)
+                plain = bytes(rng.randrange(256) for _ in range(DATA_SLOTS * SLOT_BYTES))
+                nonce = salt.to_bytes(4, "big") + ext.to_bytes(8, "big")
+                sealed = cipher.encrypt(nonce, plain, aad_bytes(ext, slot, desc))
+                ciphertext, tag = sealed[:-16], sealed[-16:]
+                value = slot
+                value |= ext << 8
+                value |= int.from_bytes(desc, "little") << 72
+                value |= int.from_bytes(plain, "little") << 152
+                value |= int.from_bytes(ciphertext, "little") << (152 + 1664)
+                value |= int.from_bytes(tag, "little") << (152 + 2 * 1664)
+                handle.write(f"{value:0902x}\n")
+                count += 1
+    print(f"gen: {count} flit records written to {out_dir}")
+
+
+if __name__ == "__main__":
+    main()

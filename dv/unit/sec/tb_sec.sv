@@ -1,0 +1,536 @@
+// Security unit testbench
+
+module tb_sec;
+  import lmg_pkg::*;
+
+  localparam int NumRecords = 1260;
+  localparam int NumKeySets = 3;
+  localparam int DataSlots = NumSlots - 1;
+  localparam int SlotBits = 128;
+  localparam int DataBits = DataSlots * SlotBits;
+  localparam int RecordBits = 8 + 64 + 80 + 2 * DataBits + 128;
+  localparam int KeySetBits = 256 + 32;
+  localparam int WatchdogCycles = 200000;
+  localparam int FirstSlotOne = 1100;
+  localparam int FirstAfterReinit = 1240;
+  localparam int TxReadyPercent = 80;
+
+  // Register offsets
+  localparam logic [13:0] AddrCtrl = 14'h000;
+  localparam logic [13:0] AddrStatus = 14'h004;
+  localparam logic [13:0] AddrTagErrors = 14'h008;
+  localparam logic [13:0] AddrIrqStatus = 14'h00C;
+  localparam logic [13:0] AddrIrqEnable = 14'h010;
+  localparam logic [13:0] AddrSlotBase = 14'h100;
+
+  typedef struct {
+    logic                    slot;
+    logic [63:0]             ext;
+    logic [79:0]             desc;
+    logic [DataBits-1:0]     plain;
+    logic [DataBits-1:0]     cipher;
+    logic [127:0]            tag;
+  } record_t;
+
+  typedef struct {
+    int   index;
+    bit   null_flit;
+    bit   expect_good;
+    logic [FlitBits-1:0] sent;
+  } rx_expect_t;
+
+  logic                   clk;
+  logic                   rst_n;
+  int unsigned            cycle;
+  string                  vector_dir;
+  logic [RecordBits-1:0]  record_words [NumRecords];
+  logic [KeySetBits-1:0]  key_words    [NumKeySets];
+  record_t                records      [NumRecords];
+
+  lmg_link_ctl_t          link;
+  lmg_tx_flit_t           tx_in;
+  logic                   tx_in_ready;
+  lmg_tx_flit_t           tx_out;
+  logic                   tx_out_ready;
+  lmg_rx_flit_t           rx_in;
+  lmg_rx_flit_t           rx_out;
+  logic [SeqBits-1:0]     release_seq;
+  logic [SeqBits-1:0]     top_seq;
+  logic [SeqBits-1:0]     hole_seq;
+  lmg_reg_req_t           reg_req;
+  lmg_reg_rsp_t           reg_rsp;
+  logic                   irq;
+  logic                   tag_error;
+
+  int                     tx_expect    [$];
+  rx_expect_t             rx_expect    [$];
+  int                     tx_checked;
+  int                     rx_checked;
+  int                     tag_errors_seen;
+  int                     tag_errors_expected;
+  logic [SeqBits-1:0]     ack_seq_sent;
+  logic                   ack_enable;
+  bit                     held         [1024];
+  int                     tx_first_cycle;
+  int                     tx_latency;
+  int                     rx_sent_cycle [$];
+  int                     rx_latency_max;
+  int                     rx_latency_min;
+  int                     nulls_dropped;
+
+  lmg_sec u_dut (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .link        (link),
+    .tx_in       (tx_in),
+    .tx_in_ready (tx_in_ready),
+    .tx_out      (tx_out),
+    .tx_out_ready(tx_out_ready),
+    .rx_in       (rx_in),
+    .rx_out      (rx_out),
+    .release_seq (release_seq),
+    .top_seq     (top_seq),
+    .hole_seq    (hole_seq),
+    .reg_req     (reg_req),
+    .reg_rsp     (reg_rsp),
+    .irq         (irq),
+    .tag_error   (tag_error)
+  );
+
+  // Clock and watchdog
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "tb_sec: watchdog expired at cycle %0d", cycle);
+  end
+
+  function automatic logic [SlotBits-1:0] data_slot(input logic [DataBits-1:0] data, input int s);
+    return data[SlotBits*s+:SlotBits];
+  endfunction
+
+  function automatic int slot_bit(input int s);
+    return 8 * ((s < SlotsPerHalf) ? Slot0Offset + s * GranuleBytes
+                                   : Slot7Offset + (s - SlotsPerHalf) * GranuleBytes);
+  endfunction
+
+  // Register access
+  task automatic reg_access(input bit write, input logic [13:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata);
+    @(negedge clk);
+    reg_req = '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
+    @(negedge clk);
+    reg_req = '0;
+    while (!reg_rsp.valid) @(negedge clk);
+    if (reg_rsp.error) $fatal(1, "tb_sec: register error at 0x%03h", addr);
+    rdata = reg_rsp.rdata;
+  endtask
+
+  task automatic reg_write(input logic [13:0] addr, input logic [31:0] wdata);
+    logic [31:0] unused;
+    reg_access(1'b1, addr, wdata, unused);
+  endtask
+
+  task automatic reg_read(input logic [13:0] addr, output logic [31:0] rdata);
+    reg_access(1'b0, addr, '0, rdata);
+  endtask
+
+  // Load key set k into slot index i (2 * direction + slot)
+  task automatic load_key(input int index, input int key_set);
+    logic [13:0] base;
+    logic [31:0] value;
+    int waited;
+    base = AddrSlotBase + 14'(index * 'h40);
+    for (int w = 0; w < 8; w++) begin
+      reg_write(base + 14'(4 * w), key_words[key_set][KeySetBits-1-32*w-:32]);
+    end
+    reg_write(base + 14'h20, key_words[key_set][31:0]);
+    reg_write(base + 14'h24, 32'h1);
+    waited = 0;
+    do begin
+      reg_read(base + 14'h24, value);
+      waited++;
+      if (waited > 1000) $fatal(1, "tb_sec: key slot %0d never became valid", index);
+    end while (value[0] !== 1'b1);
+    $display("tb_sec: cycle %0d key set %0d loaded into slot index %0d", cycle, key_set, index);
+  endtask
+
+  // Transmit one record
+  task automatic send_tx(input int index);
+    @(negedge clk);
+    tx_in = '0;
+    tx_in.valid = 1'b1;
+    tx_in.seq = records[index].ext[SeqBits-1:0];
+    tx_in.body.desc = records[index].desc[NumSlots*5-1:0];
+    for (int s = 0; s < DataSlots; s++) tx_in.body.slots[s] = data_slot(records[index].plain, s);
+    tx_expect.push_back(index);
+    #1;
+    while (!tx_in_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1 tx_in.valid = 1'b0;
+  endtask
+
+  // Build a received flit from a record
+  function automatic logic [FlitBits-1:0] rx_flit(input int index, input int corrupt);
+    logic [FlitBits-1:0] flit;
+    lmg_header_t header;
+    flit = '0;
+    header = '0;
+    header.seq = records[index].ext[SeqBits-1:0];
+    header.data = 1'b1;
+    header.key_slot = records[index].slot;
+    header.ack_type = ack_enable ? AckAck : AckNone;
+    header.ack_seq = ack_seq_sent;
+    header.credit_limit = 13'(index * 7);
+    flit[47:0] = header;
+    flit[DescOffset*8+:80] = records[index].desc;
+    for (int s = 0; s < DataSlots; s++) flit[slot_bit(s)+:SlotBits] = data_slot(records[index].cipher, s);
+    flit[slot_bit(TagSlot)+:SlotBits] = records[index].tag;
+    if (corrupt == 1) flit[slot_bit(3)+17] = ~flit[slot_bit(3)+17];
+    if (corrupt == 2) flit[slot_bit(TagSlot)+100] = ~flit[slot_bit(TagSlot)+100];
+    return flit;
+  endfunction
+
+  task automatic send_rx_flit(input logic [FlitBits-1:0] flit, input int index, input bit null_flit,
+                              input bit expect_good, input int gap);
+    rx_expect_t entry;
+    @(negedge clk);
+    rx_in = '{valid: 1'b1, good: 1'b1, data: flit};
+    entry = '{index: index, null_flit: null_flit, expect_good: expect_good, sent: flit};
+    rx_expect.push_back(entry);
+    rx_sent_cycle.push_back(cycle);
+    if (!expect_good) begin
+      tag_errors_expected++;
+      $display("tb_sec: cycle %0d record %0d sent to fail its tag", cycle, index);
+    end
+    @(negedge clk);
+    rx_in = '0;
+    repeat (gap) @(negedge clk);
+  endtask
+
+  task automatic send_rx(input int index, input int corrupt, input int gap);
+    send_rx_flit(rx_flit(index, corrupt), index, 1'b0, corrupt == 0, gap);
+  endtask
+
+  task automatic send_rx_null(input logic [SeqBits-1:0] seq);
+    logic [FlitBits-1:0] flit;
+    lmg_header_t header;
+    flit = '0;
+    header = '0;
+    header.seq = seq;
+    flit[47:0] = header;
+    send_rx_flit(flit, -1, 1'b1, 1'b1, 0);
+  endtask
+
+  // Transmit checker
+  always @(posedge clk) begin
+    if (rst_n && tx_out.valid && tx_out_ready) begin
+      int index;
+      if (tx_expect.size() == 0) $fatal(1, "tb_sec: unexpected transmit flit seq %0d", tx_out.seq);
+      index = tx_expect.pop_front();
+      if (tx_out.seq !== records[index].ext[SeqBits-1:0])
+        $fatal(1, "tb_sec: record %0d transmit seq %0d", index, tx_out.seq);
+      if (tx_out.body.key_slot !== records[index].slot)
+        $fatal(1, "tb_sec: record %0d transmit key slot %0b", index, tx_out.body.key_slot);
+      if (tx_out.body.desc !== records[index].desc[NumSlots*5-1:0])
+        $fatal(1, "tb_sec: record %0d descriptors changed", index);
+      for (int s = 0; s < DataSlots; s++) begin
+        if (tx_out.body.slots[s] !== data_slot(records[index].cipher, s))
+          $fatal(1, "tb_sec: record %0d ciphertext slot %0d\n got %h\n exp %h", index, s,
+                 tx_out.body.slots[s], data_slot(records[index].cipher, s));
+      end
+      if (tx_out.body.slots[TagSlot] !== records[index].tag)
+        $fatal(1, "tb_sec: record %0d tag\n got %h\n exp %h", index, tx_out.body.slots[TagSlot],
+               records[index].tag);
+      tx_checked++;
+      if (tx_checked % 200 == 0) $display("tb_sec: cycle %0d %0d transmit flits checked", cycle, tx_checked);
+    end
+  end
+
+  // Transmit latency of the first flit after a key load, handshake to output valid
+  always @(posedge clk) begin
+    if (rst_n && tx_in.valid && tx_in_ready && tx_first_cycle < 0) tx_first_cycle = cycle;
+    if (rst_n && tx_out.valid && tx_first_cycle >= 0 && tx_latency < 0) tx_latency = cycle - tx_first_cycle;
+  end
+
+  // Receive checker and pointer model of the reorder unit
+  always @(posedge clk) begin
+    if (rst_n && link.reinit) begin
+      for (int i = 0; i < 1024; i++) held[i] = 1'b0;
+      release_seq <= '0;
+      top_seq <= '0;
+      hole_seq <= '0;
+    end else if (rst_n && rx_out.valid) begin
+      rx_expect_t entry;
+      lmg_header_t header;
+      logic [SeqBits-1:0] release_next;
+      logic [SeqBits-1:0] top_next;
+      logic [SeqBits-1:0] hole_next;
+      int sent_cycle;
+      if (rx_expect.size() == 0) $fatal(1, "tb_sec: unexpected receive flit");
+      header = flit_header(rx_out.data);
+      entry = rx_expect.pop_front();
+      sent_cycle = rx_sent_cycle.pop_front();
+
+      // A queued null flit may be dropped once another flit follows it
+      while (entry.null_flit && header.data && rx_expect.size() != 0) begin
+        nulls_dropped++;
+        entry = rx_expect.pop_front();
+        sent_cycle = rx_sent_cycle.pop_front();
+      end
+      if (cycle - sent_cycle > rx_latency_max) rx_latency_max = cycle - sent_cycle;
+      if (cycle - sent_cycle < rx_latency_min) rx_latency_min = cycle - sent_cycle;
+      if (rx_out.good !== entry.expect_good)
+        $fatal(1, "tb_sec: record %0d good %0b, expected %0b", entry.index, rx_out.good,
+               entry.expect_good);
+      if (rx_out.data[127:0] !== entry.sent[127:0])
+        $fatal(1, "tb_sec: record %0d header or descriptors changed", entry.index);
+      if (entry.expect_good && !entry.null_flit) begin
+        for (int s = 0; s < DataSlots; s++) begin
+          if (rx_out.data[slot_bit(s)+:SlotBits] !== data_slot(records[entry.index].plain, s))
+            $fatal(1, "tb_sec: record %0d plaintext slot %0d", entry.index, s);
+        end
+      end
+      release_next = release_seq;
+      top_next = top_seq;
+      if (rx_out.good && header.data) begin
+        logic [SeqBits-1:0] offset;
+        offset = header.seq - release_seq;
+        if (offset < 256) begin
+          held[header.seq] = 1'b1;
+          if (offset >= SeqBits'(top_seq - release_seq)) top_next = header.seq + 1'b1;
+        end
+        while (held[release_next]) begin
+          held[release_next] = 1'b0;
+          release_next = release_next + 1'b1;
+        end
+        if (SeqBits'(top_next - release_next) > SeqBits'(512)) top_next = release_next;
+      end else if (rx_out.good) begin
+        if (SeqBits'(header.seq - release_seq) <= 256
+            && SeqBits'(header.seq - release_seq) > SeqBits'(top_seq - release_seq))
+          top_next = header.seq;
+      end
+      hole_next = release_next;
+      for (int k = 0; k < 256; k++) begin
+        logic [SeqBits-1:0] probe;
+        probe = release_next + SeqBits'(k);
+        if (probe == top_next) break;
+        if (!held[probe]) begin
+          hole_next = probe;
+          break;
+        end
+      end
+      release_seq <= release_next;
+      top_seq <= top_next;
+      hole_seq <= hole_next;
+      rx_checked++;
+      if (rx_checked % 200 == 0) $display("tb_sec: cycle %0d %0d receive flits checked", cycle, rx_checked);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && tag_error) tag_errors_seen++;
+  end
+
+  // Random transmit backpressure from a fixed seed
+  always @(negedge clk) begin
+    tx_out_ready = ($urandom % 100) < TxReadyPercent;
+  end
+
+  task automatic wait_drained();
+    int waited;
+    waited = 0;
+    while (tx_expect.size() != 0 || rx_expect.size() != 0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "tb_sec: %0d transmit and %0d receive flits never came out",
+                                tx_expect.size(), rx_expect.size());
+    end
+    repeat (10) @(negedge clk);
+  endtask
+
+  task automatic expect_status(input logic [31:0] mask, input logic [31:0] value, input string what);
+    logic [31:0] status;
+    reg_read(AddrStatus, status);
+    if ((status & mask) !== value)
+      $fatal(1, "tb_sec: %s, STATUS 0x%08h, expected 0x%08h under mask 0x%08h", what, status, value, mask);
+    $display("tb_sec: cycle %0d %s, STATUS 0x%08h", cycle, what, status);
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    int order [$];
+
+    if (!$value$plusargs("vectors=%s", vector_dir)) $fatal(1, "tb_sec: +vectors=DIR missing");
+    $readmemh({vector_dir, "/records.hex"}, record_words);
+    $readmemh({vector_dir, "/keys.hex"}, key_words);
+    for (int i = 0; i < NumRecords; i++) begin
+      if ($isunknown(record_words[i])) $fatal(1, "tb_sec: record %0d not read", i);
+      records[i].slot   = record_words[i][0];
+      records[i].ext    = record_words[i][8+:64];
+      records[i].desc   = record_words[i][72+:80];
+      records[i].plain  = record_words[i][152+:DataBits];
+      records[i].cipher = record_words[i][152+DataBits+:DataBits];
+      records[i].tag    = record_words[i][152+2*DataBits+:128];
+    end
+    for (int k = 0; k < NumKeySets; k++) begin
+      if ($isunknown(key_words[k])) $fatal(1, "tb_sec: key set %0d not read", k);
+    end
+    $display("tb_sec: %0d records and %0d key sets read from %s", NumRecords, NumKeySets, vector_dir);
+
+    cycle = 0;
+    tx_checked = 0;
+    rx_checked = 0;
+    tag_errors_seen = 0;
+    tag_errors_expected = 0;
+    tx_first_cycle = -1;
+    tx_latency = -1;
+    rx_latency_max = 0;
+    rx_latency_min = 1000;
+    nulls_dropped = 0;
+    ack_enable = 1'b0;
+    ack_seq_sent = '0;
+    link = '0;
+    tx_in = '0;
+    rx_in = '0;
+    reg_req = '0;
+    release_seq = '0;
+    top_seq = '0;
+    hole_seq = '0;
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    link.state = LinkActive;
+    link.flit_enable = 1'b1;
+    link.data_enable = 1'b1;
+
+    // No data flit before a transmit key
+    @(negedge clk);
+    tx_in.valid = 1'b1;
+    repeat (50) begin
+      @(negedge clk);
+      if (tx_in_ready) $fatal(1, "tb_sec: transmit ready without a key");
+    end
+    tx_in.valid = 1'b0;
+    $display("tb_sec: transmit held off without keys");
+
+    // Phase 1: slot 0, 1100 flits across the sequence wrap, transmit and receive together
+    load_key(0, 0);
+    load_key(2, 0);
+    repeat (40) @(negedge clk);
+    fork
+      begin
+        for (int i = 0; i < FirstSlotOne; i++) send_tx(i);
+      end
+      begin
+        for (int i = 0; i < FirstSlotOne; i++) begin
+          send_rx(i, 0, (i % 7 == 3) ? 3 : 0);
+          if (i == 500) send_rx_null(SeqBits'(501));
+        end
+      end
+    join
+    wait_drained();
+    if (tx_latency != 2) $fatal(1, "tb_sec: transmit latency %0d cycles, expected 2", tx_latency);
+    $display("tb_sec: phase 1 done, transmit latency %0d cycles, receive latency up to %0d cycles",
+             tx_latency, rx_latency_max);
+    if (rx_latency_max > 5) $fatal(1, "tb_sec: in-order receive latency %0d cycles, over 5", rx_latency_max);
+    expect_status(32'h3F, 32'h25, "slot 0 keys valid and in use, slot 1 free");
+
+    // Phase 2: switch to slot 1 with corrupted, lost and reordered receive flits
+    load_key(1, 1);
+    load_key(3, 1);
+    reg_write(AddrCtrl, 32'h1);
+    ack_enable = 1'b1;
+    ack_seq_sent = SeqBits'(FirstSlotOne);
+    for (int i = FirstSlotOne; i < FirstSlotOne + 20; i++) order.push_back(i);
+    order.push_back(-1120);
+    for (int i = 1121; i < 1125; i++) order.push_back(i);
+    order.push_back(-2125);
+    for (int i = 1126; i < 1130; i++) order.push_back(i);
+    for (int i = 1132; i < 1136; i++) order.push_back(i);
+    order.push_back(1120);
+    order.push_back(1125);
+    order.push_back(1131);
+    order.push_back(1130);
+    for (int i = 1136; i < FirstAfterReinit; i++) order.push_back(i);
+    fork
+      begin
+        for (int i = FirstSlotOne; i < FirstAfterReinit; i++) send_tx(i);
+      end
+      begin
+        foreach (order[k]) begin
+          if (order[k] <= -2000) send_rx(-order[k] - 1000, 2, 1);
+          else if (order[k] < 0) send_rx(-order[k], 1, 1);
+          else send_rx(order[k], 0, 1);
+        end
+      end
+    join
+    wait_drained();
+    $display("tb_sec: phase 2 done, receive latency up to %0d cycles", rx_latency_max);
+    expect_status(32'h3F, 32'h1F, "both slots valid, slot 0 free, slot 1 in use");
+
+    // Tag error count and interrupt
+    if (tag_errors_seen != tag_errors_expected)
+      $fatal(1, "tb_sec: %0d tag errors, expected %0d", tag_errors_seen, tag_errors_expected);
+    reg_read(AddrTagErrors, value);
+    if (value != 32'(tag_errors_expected))
+      $fatal(1, "tb_sec: TAG_ERRORS %0d, expected %0d", value, tag_errors_expected);
+    reg_read(AddrIrqStatus, value);
+    if (value[0] !== 1'b1) $fatal(1, "tb_sec: tag error interrupt status not set");
+    if (irq !== 1'b0) $fatal(1, "tb_sec: interrupt raised while disabled");
+    reg_write(AddrIrqEnable, 32'h1);
+    @(negedge clk);
+    if (irq !== 1'b1) $fatal(1, "tb_sec: interrupt not raised");
+    reg_write(AddrIrqStatus, 32'h7);
+    @(negedge clk);
+    if (irq !== 1'b0) $fatal(1, "tb_sec: interrupt not cleared");
+    $display("tb_sec: %0d tag errors counted, interrupt checked", tag_errors_expected);
+
+    // Phase 3: re-initialization drops every key and holds data back
+    @(negedge clk);
+    link.reinit = 1'b1;
+    @(negedge clk);
+    link.reinit = 1'b0;
+    ack_enable = 1'b0;
+    ack_seq_sent = '0;
+    expect_status(32'h0F, 32'h00, "keys invalid after re-initialization");
+    tx_in = '0;
+    tx_in.valid = 1'b1;
+    repeat (100) begin
+      @(negedge clk);
+      if (tx_in_ready) $fatal(1, "tb_sec: transmit ready after re-initialization");
+    end
+    tx_in.valid = 1'b0;
+    send_rx(FirstAfterReinit, 3, 2);
+    wait_drained();
+    $display("tb_sec: data held off and received flit dropped without keys");
+    tx_first_cycle = -1;
+    tx_latency = -1;
+    load_key(0, 2);
+    load_key(2, 2);
+    reg_write(AddrCtrl, 32'h0);
+    fork
+      begin
+        for (int i = FirstAfterReinit; i < NumRecords; i++) send_tx(i);
+      end
+      begin
+        for (int i = FirstAfterReinit; i < NumRecords; i++) send_rx(i, 0, 0);
+      end
+    join
+    wait_drained();
+    if (tag_errors_seen != tag_errors_expected)
+      $fatal(1, "tb_sec: %0d tag errors, expected %0d", tag_errors_seen, tag_errors_expected);
+
+    $display("tb_sec: %0d transmit and %0d receive flits checked, %0d tag errors", tx_checked,
+             rx_checked, tag_errors_seen);
+    $display("tb_sec: receive latency %0d to %0d cycles from rx_in to rx_out, %0d null flits dropped",
+             rx_latency_min, rx_latency_max, nulls_dropped);
+    $display("PASS tb_sec");
+    $finish;
+  end
+
+endmodule
