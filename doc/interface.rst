@@ -488,6 +488,105 @@ result, the engine waits, and nothing is dropped. An accelerator must therefore 
 results without waiting on its own contributions, and discard results of contexts in which it
 has no rank. A port that is not connected must be removed from ``PORT_MASK``.
 
+Security
+--------
+
+In the security build every data flit is encrypted and authenticated with AES-256-GCM. Null
+flits are sent in clear.
+
+Security window
+~~~~~~~~~~~~~~~
+
+The window of port ``p`` starts at 0x8000 + 0x1000 p. Key slot index ``i`` is 2 d + s, with
+direction ``d`` (0 transmit, 1 receive) and slot ``s``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Meaning
+   * - 0x000
+     - ``CTRL``
+     - RW
+     - Bit 0 transmit slot used by new data flits, reset 0
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - Bits 3:0 slot index ``i`` valid, bit 4 transmit slot 0 free, bit 5 transmit slot 1 free,
+       bit 8 key engine busy
+   * - 0x008
+     - ``TAG_ERRORS``
+     - RO
+     - Data flits dropped for a bad tag or an invalid slot, 32-bit saturating
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - Bit 0 tag error, bit 1 a key load finished, bit 2 keys cleared by a re-initialization
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits as ``IRQ_STATUS``
+   * - 0x014
+     - ``COUNTER_CLEAR``
+     - WO
+     - Write 1 to bit 0 to clear ``TAG_ERRORS``
+   * - 0x100 + 0x40 i + 4 w
+     - ``KEY`` w (0 to 7)
+     - WO
+     - Key bytes 4w to 4w + 3, byte 4w in bits 31:24, reads as 0
+   * - 0x100 + 0x40 i + 0x20
+     - ``SALT``
+     - RW
+     - Salt, IV byte 0 in bits 31:24
+   * - 0x100 + 0x40 i + 0x24
+     - ``LOAD``
+     - RW
+     - Write 1 to bit 0 to expand the staged key and salt. Read: bit 0 valid, bit 1 load
+       pending or running
+
+Every other offset answers with an error. A re-initialization clears the staged key words and
+salts as well as the slots.
+
+Flit protection
+~~~~~~~~~~~~~~~
+
+A data flit with extended sequence ``E`` (64 bits) under key slot ``s`` is sealed with
+AES-256-GCM and a 96-bit IV. Byte strings below are in transmission order and numbers in them
+are big-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Bytes
+   * - IV (12 bytes)
+     - ``SALT`` (4 bytes), then ``E`` (8 bytes)
+   * - J0
+     - IV, then 0x00000001. Data slot ``k`` (0 to 12) uses counter ``k + 2``
+   * - AAD (19 bytes)
+     - ``E`` (8 bytes), then one byte holding ``s`` (0x00 or 0x01), then flit bytes 6 to 15 as
+       sent (slot descriptors and the reserved bits)
+   * - Plaintext and ciphertext (208 bytes)
+     - Data slots 0 to 12 in slot order (flit bytes 16 to 127, then 128 to 223)
+   * - Tag (16 bytes)
+     - Slot 13 (flit bytes 224 to 239), GCM tag byte 0 in flit byte 224
+
+The transmitter counts ``E`` from 0 after a re-initialization. The receiver rebuilds ``E`` from
+the 10-bit sequence, its release pointer and its own count of release wraps. A sequence less
+than 512 ahead of the release pointer belongs to the current or the next wrap, and one behind it
+to the current or the previous wrap. Null flits are not sealed. A flit that fails its tag, or
+that names a receive slot that is not valid, is dropped like a CRC failure and counted in
+``TAG_ERRORS`` and the port's ``tag_error`` counter, and the link replays it.
+
+To load a key, write the eight key words and the salt of the slot, then write 1 to its ``LOAD``
+register. The slot reads as not valid until expansion ends, about 60 cycles later. Load the
+receive keys before the peer sends under them. You may rewrite a transmit slot only while it
+is not selected and ``STATUS`` shows it free. A re-initialization of the link, sent or
+received, clears every slot of the port in both directions, and the port then sends only null
+flits until software has loaded a new transmit key. Keys also reset with the core.
+
 Where requests meet
 -------------------
 
