@@ -71,7 +71,7 @@ test: unit-bins top-bins $(BUILD)/tests.list
 
 # Protocol models, outside CI
 model:
-	dv/model/run.sh $(BUILD)/model
+	dv/model/run.sh
 
 clean:
 	rm -rf $(BUILD)
