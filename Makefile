@@ -57,6 +57,16 @@ unit-bins: $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb_$(u))
 # Top-level testbench, one binary per shipped build
 include dv/top/top.mk
 
+top-bins: $(addprefix top-bin-,$(BUILDS))
+top-bin-%: $(BUILD)/venv/.done
+	@echo "build: top-level testbench, $* build"
+	@$(MAKE) --no-print-directory top-build top-vectors TOP_CFG=$*
+
+top_test_line = top_$(1)_$(2) $(BUILD)/top_$(1)/Vtb_top +test=$(2) +seed=1 $(RUN_SEED) \
+  $(subst $(TOP_BUILD),$(BUILD)/top_$(1),$(TOP_ARGS_$(2)))
+top-list:
+	@$(foreach c,$(BUILDS),$(foreach t,$(TOP_TESTS_$(c)),echo "$(call top_test_line,$(c),$(t))" >> $(TOP_LIST);))
+
 # Test list: units first, then the top-level tests of every build
 $(BUILD)/tests.list: FORCE
 	@mkdir -p $(BUILD)
