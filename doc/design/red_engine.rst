@@ -1,0 +1,165 @@
+Reduction engine
+================
+
+The reduction engine (``lmg_red_engine``) takes reduction contributions from the four ports,
+stages them per context, issues every chunk to the ALU once all of its ranks are present, checks
+the result and multicasts it to the result queues of the ports. It joins three units:
+``lmg_red_ctx`` (assembly, context table, staging RAM, rank gate and the register window),
+``lmg_red_alu`` (described in its own design note) and ``lmg_red_out`` (verification,
+re-execution and multicast).
+
+Ports
+-----
+
+================ ====== ============================ ==============================================
+Port             Dir    Type                         Use
+================ ====== ============================ ==============================================
+``clk``          in     ``logic``                    Core clock
+``rst_n``        in     ``logic``                    Asynchronous reset, active low
+``granules``     in     ``lmg_granule_t [4][7]``     Engine-mode VC 2 granules of each port, in order
+``engine_mode``  in     ``logic [4]``                Port is in engine mode for inbound VC 2
+``result_valid`` out    ``logic [4]``                Push one result into the queue of that port
+``result``       out    ``lmg_red_msg_t``            Result message, shared by every port
+``result_ready`` in     ``logic [4]``                Queue of that port has room for one result
+``reg_req``      in     ``lmg_reg_req_t``            Reduction register window
+``reg_rsp``      out    ``lmg_reg_rsp_t``            Answer, one cycle after the request
+``irq``          out    ``logic``                    OR of the enabled interrupt status bits
+``discard``      out    ``logic [4]``                Pulse per VC 2 message discarded at that port
+================ ====== ============================ ==============================================
+
+The parameter ``Cfg`` (``lmg_cfg_t``) sets the number of contexts (``NumContexts``, a power of
+two up to 256) and the staging slots per port (``StagingSlots``, a power of two up to 256).
+
+Arrival
+-------
+
+Each port has its own assembler (``lmg_red_ctx_assemble``). It places up to seven granules per
+cycle by their position in the message and hands on a message of exactly nine granules whose
+header has the result bit clear and valid format and operation codes. A message of another
+length, a result, a reserved code, or a fragment without its start is discarded. A start that
+arrives inside an open message discards the open one. At most one well-formed contribution
+completes per cycle and port, because nine granules never fit in one cycle.
+
+In the next cycle the contribution is checked against its context. It is staged only if every
+check below passes, otherwise it is discarded.
+
+* ``RED_CTRL.enable`` is set, and the context exists and is enabled with a rank count of 2 to 4.
+* The rank is below the rank count, and the port of that rank is the arriving port.
+* Format and operation equal those of the context.
+* The ring of the context on this port has a free slot.
+* The chunk is the next one expected on this port, which is the oldest unreleased chunk of the
+  context plus the chunks already staged on the port.
+
+The block checksum is summed as a carry-save pair in the same cycle and completed one cycle
+later. A bad checksum does not discard the contribution. It is staged with a poison bit, so the
+chunk completes, the result goes out poisoned and the contributors get their credits back. It
+is counted in ``CHECKSUMS``.
+
+Discards are reported on ``discard[p]`` one pulse per cycle. A short burst of discards is spread
+over the following cycles, and ``DISCARDS`` counts every one of them in the cycle it happens.
+
+Staging RAM
+-----------
+
+Each port has two one-port banks (``lmg_red_stage_ram``), even and odd slots, each of
+``StagingSlots / 2`` rows of 1,057 bits (block, contributor checksum and poison bit). A staged
+contribution is written directly when its bank is free, otherwise it waits in a write buffer
+of one contribution. The buffer is always written before a newer contribution, so slots of one
+context are written in order. An issue read may take the bank of the buffered write only while
+no new contribution is waiting, so a write is never lost and the granule input never stalls.
+
+A slot counts as staged only once it is written to the RAM. The ring pointers of every context
+and port (tail, issue and release offsets, wrapping at the slot count) and the number of staged
+slots are kept in ``lmg_red_ctx_table``. Slot addresses are the base plus the offset.
+
+Rank gate and issue
+-------------------
+
+A context is ready when every port of its ranks holds more staged chunks than the context has
+in flight. The gate (``lmg_red_gate``) picks among the ready bits in two registered levels,
+round-robin within 16 groups of 16 contexts and round-robin over the groups. The second level
+holds its pick until it is issued, rechecks that the context is still ready, and issues it when
+the engine is not stalled and no rank port has its bank busy. The issue reads rank ``r`` from
+the port of rank ``r``. The operands, the tag (context, chunk, format, operation, rank count,
+OR of the poison bits, and the contributor checksums summed modulo 2^32) and the injection
+request reach the ALU two cycles after the issue. The gate can issue one chunk per cycle.
+
+An armed ``INJECT`` register is attached to the next beat that reaches the ALU and then clears.
+
+Verification and results
+------------------------
+
+``lmg_red_out`` forms the result checksum in two cycles. A beat fails when the ALU flags a
+check error or, for INT32 sum, when the result checksum differs from the contributor
+checksum sum. The outcome of each beat is decided in one cycle.
+
+============================================== ============================================
+Beat                                           Action
+============================================== ============================================
+Issued before the last rewind, or its context  Dropped
+is disabled
+First failure of the chunk                     Rewind, the chunk is executed again
+Result register still full                     Rewind, nothing counted
+Passes, or fails for the second time           Slots released, result registered, poison set
+                                               on a second failure or a poisoned operand
+============================================== ============================================
+
+A rewind drops every beat in flight and sets the issue pointers of every context back to its
+oldest unreleased chunk, so chunk order is kept per context. A small queue of one bit per beat
+marks each beat in the ALU with the rewind epoch in which it was issued.
+
+The result register pushes its message to every port in ``PORT_MASK`` in one cycle, once all of
+them have room. While it waits the gate issues nothing, and beats that arrive meanwhile are
+executed again later. The header carries the context, chunk, format and operation, rank 0,
+result 1, the poison bit and the checksum of the result block.
+
+Latency
+-------
+
+================================================== ===========
+Path                                               Cycles
+================================================== ===========
+Last granule of a contribution to its slot written 2 (3 when buffered)
+Slot written to issue, ready context               3
+Issue to ``alu_req``                                2
+``alu_req`` to ``alu_rsp`` (ALU)                   16
+``alu_rsp`` to ``result_valid``, no backpressure   3
+Failed beat at the ALU output to its new issue     4
+================================================== ===========
+
+From the last granule of the last contribution of a chunk to its result that is 26 cycles
+when nothing waits. These figures follow from the pipeline registers and were not measured
+separately.
+
+Registers
+---------
+
+The register window is described in the interface specification (section Reduction block).
+``RED_CTRL.enable`` resets to 0, and while it is 0 every contribution is discarded and nothing
+is issued. A write to ``CTX_CFG`` that disables a context, or enables a disabled one, clears its
+chunk counters and ring pointers in the same cycle and cancels its writes still waiting for the
+staging RAM. Results of a context that is disabled while chunks are in flight are dropped, so
+you should disable a context only after its last result. Software must keep the slot ranges of
+the contexts on one port apart and inside the staging RAM.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/red_engine``) configures contexts over the register window and
+drives contributions as granule streams on the four ports. Its reference model computes every
+result in rank order with C ``float`` through DPI (FP32 sums, and BF16 sums rounded from
+``float`` to nearest even), IEEE 754-2019 minimum and maximum, INT32 wrap and signed compares,
+and the canonical NaN. It checks every result bit, the result checksum, the multicast to the
+ports of ``PORT_MASK``, chunk order per context, discards per port and the counters.
+
+The last part of the test drives one BF16 contribution per flit on each of the four ports over
+16 contexts of four ranks, with no backpressure and one injected residue error in the window.
+It measured 0.500 chunks per cycle over 4,000 cycles, with no contribution held back for lack
+of credit (target 0.5).
+
+Build and run it as follows::
+
+   verilator --binary --timing --assert -Wall -Wno-fatal --x-initial unique \
+     --x-assign unique -f dv/unit/red_engine/files.f --top-module tb_red_engine \
+     -Mdir build/unit_red_engine
+   build/unit_red_engine/Vtb_red_engine +verilator+rand+reset+2 +verilator+seed+1
