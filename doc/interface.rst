@@ -468,8 +468,12 @@ count of its context on its port, spends one per contribution, and gets one back
 result message of that context. The engine therefore always has a slot for a well-behaved
 contribution and takes every contribution as it arrives, so a stalled context never blocks the
 VC, the link or another context. A contribution for a context that is disabled or full, on the
-wrong port for its rank, out of chunk order, with the wrong format or operation, or with a bad
-checksum is discarded and counted.
+wrong port for its rank, out of chunk order, or with the wrong format or operation is discarded
+and counted in ``DISCARDS`` and the port's ``vc2_discard`` counter. A contribution whose
+checksum does not match its block is staged, counted in ``CHECKSUMS``, and its chunk is sent
+as a poisoned result, so the contributors still get their credit back. While ``RED_CTRL.enable``
+is 0 (its reset value) every contribution is discarded and nothing is issued. Disable a context
+only after its last result has been delivered, because results still in the engine are dropped.
 
 Results
 ~~~~~~~
@@ -611,7 +615,9 @@ APB access during a core reset                    PSLVERR, no effect
 Registers
 ---------
 
-Registers are 32 bits wide on a 16-bit byte address. Unmapped addresses complete with PSLVERR.
+Registers are 32 bits wide on a 16-bit byte address. Unmapped addresses complete with PSLVERR,
+including unused offsets inside a context block and contexts beyond those built. Writes to
+read-only registers are ignored and complete without error.
 Counters are 32 bits and saturate. Reserved bits read as zero. The C header
 ``include/lmg_regs.h`` gives the same map.
 
@@ -701,7 +707,7 @@ Reduction block
 =================== ============ ==== ===================================================
 Offset              Name         Type Description
 =================== ============ ==== ===================================================
-0x000               RED_CTRL     RW   Bit 0 enable
+0x000               RED_CTRL     RW   Bit 0 enable, reset 0
 0x004               PORT_MASK    RW   Bits 3:0 ports that receive results (reset 0xF)
 0x008               INJECT       RW   Bit 31 arm (self-clearing after the next issued
                                       beat), bits 9:8 ALU stage 0 to 2, bits 5:0 lane. The
