@@ -87,3 +87,25 @@ clean:
 	rm -rf $(BUILD)
 
 FORCE:
+
+# Physical flow on ASAP7, outside CI
+FLOW_HOME ?= /opt/orfs/flow
+SYN_UNITS ?= lmg_crc lmg_fec lmg_tx_pack lmg_replay lmg_rx_order lmg_red_alu lmg_red_ctx lmg_sec
+PNR_UNITS ?= lmg_crc lmg_replay
+ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/syn
+
+.PHONY: synth synth-units pnr
+
+# Full-size synthesis and timing
+synth: synth-lmg_tile
+synth-units: $(addprefix synth-,$(SYN_UNITS))
+synth-%:
+	$(ORFS) DESIGN_NAME=$* synth
+	$(ORFS) DESIGN_NAME=$* RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run
+
+# Layout per unit, then setup, hold and router DRC at both corners
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+pnr-%:
+	$(ORFS) DESIGN_NAME=$* finish
+	$(ORFS) DESIGN_NAME=$* LMG_STAGE=final RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run

@@ -1,7 +1,6 @@
 +define+LMG_BUILD_DEFAULT
 rtl/lmg_pkg.sv
 rtl/lmg_phy_pkg.sv
-rtl/lmg_sec_pkg.sv
 rtl/lmg_tx_pkg.sv
 rtl/lmg_apb_bridge.sv
 rtl/lmg_crc.sv
@@ -12,7 +11,6 @@ rtl/lmg_phy_adapt.sv
 rtl/lmg_phy_lock.sv
 rtl/lmg_port.sv
 rtl/lmg_ram_1p.sv
-rtl/lmg_ram_macro.sv
 rtl/lmg_red_alu.sv
 rtl/lmg_red_alu_word.sv
 rtl/lmg_red_ctx.sv

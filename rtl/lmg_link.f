@@ -1,7 +1,6 @@
 +define+LMG_BUILD_LINK
 rtl/lmg_pkg.sv
 rtl/lmg_phy_pkg.sv
-rtl/lmg_sec_pkg.sv
 rtl/lmg_tx_pkg.sv
 rtl/lmg_apb_bridge.sv
 rtl/lmg_crc.sv
@@ -12,7 +11,6 @@ rtl/lmg_phy_adapt.sv
 rtl/lmg_phy_lock.sv
 rtl/lmg_port.sv
 rtl/lmg_ram_1p.sv
-rtl/lmg_ram_macro.sv
 rtl/lmg_regs.sv
 rtl/lmg_replay.sv
 rtl/lmg_replay_nak_queue.sv

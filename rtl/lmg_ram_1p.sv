@@ -1,30 +1,54 @@
 // One-port RAM wrapper
 
 module lmg_ram_1p #(
-  parameter int unsigned Depth = 256,
-  parameter int unsigned Width = 64,
-  localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 64,
+    localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic                clk,
-  input  logic                req,
-  input  logic                we,
-  input  logic [AddrBits-1:0] addr,
-  input  logic [Width-1:0]    wdata,
-  output logic [Width-1:0]    rdata
+    input  logic                clk,
+    input  logic                req,
+    input  logic                we,
+    input  logic [AddrBits-1:0] addr,
+    input  logic [   Width-1:0] wdata,
+    output logic [   Width-1:0] rdata
 );
 
-  // Behavioural array; the physical flow maps this wrapper onto the platform macros
-  logic [Width-1:0] mem[Depth];
+`ifdef LMG_ASAP7_MACROS
+  // The ASAP7 flow refuses arrays over 4,096 bits, so larger ones go onto fakeram macros
+  localparam int unsigned FlopMaxBits = 4096;
+  localparam bit UseMacros = (Depth * Width) > FlopMaxBits;
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
 
-  always_ff @(posedge clk) begin
-    if (req && we) begin
-      mem[addr] <= wdata;
+  if (UseMacros) begin : g_macros
+`ifdef LMG_ASAP7_MACROS
+    lmg_ram_macro #(
+        .Depth(Depth),
+        .Width(Width)
+    ) u_macros (
+        .clk  (clk),
+        .req  (req),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+`endif
+  end else begin : g_array
+    // Behavioural array
+    logic [Width-1:0] mem[Depth];
+
+    always_ff @(posedge clk) begin
+      if (req && we) begin
+        mem[addr] <= wdata;
+      end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (req && !we) begin
-      rdata <= mem[addr];
+    always_ff @(posedge clk) begin
+      if (req && !we) begin
+        rdata <= mem[addr];
+      end
     end
   end
 

@@ -12,7 +12,6 @@ rtl/lmg_phy_adapt.sv
 rtl/lmg_phy_lock.sv
 rtl/lmg_port.sv
 rtl/lmg_ram_1p.sv
-rtl/lmg_ram_macro.sv
 rtl/lmg_red_alu.sv
 rtl/lmg_red_alu_word.sv
 rtl/lmg_red_ctx.sv

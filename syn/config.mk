@@ -1,0 +1,43 @@
+# Lamongan-LL on ASAP7, one design per run
+
+# Repository root, or a copy of it given on the command line
+LMG_SYN  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+LMG_ROOT ?= $(abspath $(LMG_SYN)/..)
+
+export PLATFORM    = asap7
+export DESIGN_NAME ?= lmg_crc
+
+# Sources of the shipped build that holds the design
+LMG_BUILD ?= $(if $(filter lmg_sec%,$(DESIGN_NAME)),sec,default)
+LMG_LIST  := $(shell cat $(LMG_ROOT)/rtl/lmg_$(LMG_BUILD).f)
+
+export VERILOG_FILES   = $(addprefix $(LMG_ROOT)/,$(filter-out +% rtl/lmg_ram_macro.sv,$(LMG_LIST))) \
+                         $(LMG_ROOT)/rtl/lmg_ram_macro.sv
+export VERILOG_DEFINES = $(patsubst +define+%,-D %,$(filter +define+%,$(LMG_LIST))) -D LMG_ASAP7_MACROS
+export SDC_FILE        = $(LMG_SYN)/constraints.sdc
+
+# Frontend and synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros behind lmg_ram_1p
+LMG_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach m,$(LMG_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(LMG_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 35
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.55
+
+export NUM_CORES := $(shell nproc)

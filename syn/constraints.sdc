@@ -1,0 +1,70 @@
+# Lamongan-LL timing constraints
+
+set clk_period 2083
+set pclk_period 5000
+
+# Port delays as a share of the period
+set input_max_share 0.30
+set input_min_share 0.05
+set output_max_share 0.30
+set output_min_ps -20
+
+# Clocks
+create_clock -name clk -period $clk_period [get_ports clk]
+set has_pclk [expr {[llength [get_ports -quiet pclk]] > 0}]
+
+if {$has_pclk} {
+  create_clock -name pclk -period $pclk_period [get_ports pclk]
+
+  # The APB side reaches the core only through lmg_sync handshakes whose data is held
+  # stable until acknowledged, so the two clocks are not timed against each other
+  set_clock_groups -asynchronous -group clk -group pclk
+}
+
+# Sort ports by clock
+set core_inputs {}
+set apb_inputs {}
+foreach port [all_inputs -no_clocks] {
+  set name [get_name $port]
+  if {[string match apb_req* $name] || $name eq "presetn"} {
+    lappend apb_inputs $port
+  } else {
+    lappend core_inputs $port
+  }
+}
+
+set core_outputs {}
+set apb_outputs {}
+foreach port [all_outputs] {
+  if {[string match apb_rsp* [get_name $port]]} {
+    lappend apb_outputs $port
+  } else {
+    lappend core_outputs $port
+  }
+}
+
+# Core ports
+set_input_delay -clock clk -max [expr {$clk_period * $input_max_share}] $core_inputs
+set_input_delay -clock clk -min [expr {$clk_period * $input_min_share}] $core_inputs
+set_output_delay -clock clk -max [expr {$clk_period * $output_max_share}] $core_outputs
+set_output_delay -clock clk -min $output_min_ps $core_outputs
+
+# APB ports
+if {[llength $apb_inputs] > 0} {
+  set_input_delay -clock pclk -max [expr {$pclk_period * $input_max_share}] $apb_inputs
+  set_input_delay -clock pclk -min [expr {$pclk_period * $input_min_share}] $apb_inputs
+}
+if {[llength $apb_outputs] > 0} {
+  set_output_delay -clock pclk -max [expr {$pclk_period * $output_max_share}] $apb_outputs
+  set_output_delay -clock pclk -min $output_min_ps $apb_outputs
+}
+
+# In the tile, rst_n and presetn only assert reset directly. Their release comes from the
+# lmg_reset_sync flops, which are timed on their own clock, so the ports are not timed.
+if {$has_pclk} {
+  set_false_path -from [get_ports {rst_n presetn}]
+}
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
