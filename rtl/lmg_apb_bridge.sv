@@ -73,8 +73,11 @@ module lmg_apb_bridge
     .q    (ack_sync)
   );
 
+  // Start as alive, so that an APB reset alone does not fail the next transfer. After a core
+  // reset the level falls two edges later and a waiting transfer then ends with PSLVERR.
   lmg_sync #(
-    .Width(1)
+    .Width     (1),
+    .ResetValue(1'b1)
   ) u_alive_sync (
     .clk  (pclk),
     .rst_n(presetn),
@@ -155,6 +158,13 @@ module lmg_apb_bridge
       if (armed && req_sync && !ack_level && !busy) begin
         busy <= 1'b1;
       end
+
+      // Refuse a request left over from before a core reset
+      if (!armed && req_sync && !ack_level) begin
+        ack_level       <= 1'b1;
+        core_rdata_hold <= '0;
+        core_error_hold <= 1'b1;
+      end
       if (busy && core_done) begin
         busy            <= 1'b0;
         ack_level       <= 1'b1;
@@ -167,7 +177,6 @@ module lmg_apb_bridge
     end
   end
 
-  // A request left over from before a core reset is ignored until the level drops
   assign core_req   = armed && req_sync && !ack_level && !busy;
   assign core_write = hold_write;
   assign core_addr  = hold_addr;
