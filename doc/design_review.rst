@@ -105,3 +105,15 @@ or run that covers it. A test marked *not yet written* is listed in the known-is
        beats until a start, and a start on ``m_axis`` tells the crossbar to drop any
        unfinished message.
      - Top test ``reset_core_mid_message``
+   * - Protocol model: a timer expiry in the slot that selects the flit at the ACK point for its
+       last allowed replay re-armed it, so it was replayed a fourth time instead of starting
+       go-back-N.
+     - Medium
+     - Resending the flit at the ACK point restarts the timer, and an expiry in that slot is
+       dropped.
+     - Unit test ``protocol`` (timer expiry at the last replay)
+   * - Protocol model: the NAK frontier NAKed a flit that arrived in the same slot, which cost
+       a replay and one of its three allowed replays.
+     - Medium
+     - A flit classified in the slot counts as held when the frontier examines it.
+     - Unit test ``protocol`` (frontier meets an arriving flit)

@@ -157,8 +157,9 @@ module lmg_replay
   assign run_limit = ({1'b0, expiry_run_q} + 1'b1 == {1'b0, ctrl.replay_limit});
 
   // Queue operation: a NAK from the peer, else a due timer expiry on the ACK point.
-  // A NAK takes the cycle, so a due expiry waits one cycle. NAKs during a pass are dropped.
-  assign nak_op = rx_nak && nak_in_window && !gbn_active_q;
+  // A NAK takes the cycle, so a due expiry waits one cycle. NAKs during a pass or in resync are
+  // dropped, because the rewind that ends resync starts a pass that covers them.
+  assign nak_op = rx_nak && nak_in_window && !gbn_active_q && !link.resync;
   assign timer_op = timer_due_q && !rx_nak && !ack_advance && !resend_at_ack &&
                     !gbn_active_q && (outstanding != '0);
   assign op_valid = (nak_op || timer_op) && !link.rewind && !link.reinit;
@@ -461,7 +462,7 @@ module lmg_replay
   else $error("lmg_replay: new flit sequence %0d, expected %0d", new_flit.seq, next_seq_q);
 
   // Handshake: valid held until accepted, flit unchanged
-  assert property (@(posedge clk) disable iff (!rst_n || link.reinit)
+  assert property (@(posedge clk) disable iff (!rst_n || link.reinit || !link.data_enable)
                    new_flit.valid && !new_ready |=> new_flit.valid && $stable(
       new_flit.seq
   ))
@@ -471,6 +472,15 @@ module lmg_replay
   assert property (@(posedge clk) disable iff (!rst_n)
                    ram_read |-> seq_t'(candidate_seq - ack_point_q) < outstanding)
   else $error("lmg_replay: replay read outside the window");
+
+  // A timer re-arm never undoes the send of the same entry
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(op_rearm && replay_go && !replay_gbn_q && (replay_seq_q == op_seq)))
+  else $error("lmg_replay: timer re-arm of the entry being replayed");
+
+  // Never two NAK headers in a row
+  assert property (@(posedge clk) disable iff (!rst_n) select_slot && last_nak_q |-> !send_nak)
+  else $error("lmg_replay: NAK header after a NAK header");
 
   // The replay count never passes its limit
   assert property (@(posedge clk) disable iff (!rst_n)

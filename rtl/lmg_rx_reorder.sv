@@ -67,6 +67,7 @@ module lmg_rx_reorder
   logic                          frontier_held;
   logic                          frontier_arriving;
   logic                          nak_slot_free;
+  logic                          nak_cancel;
   logic                          nak_load;
   logic                          frontier_step;
 
@@ -150,7 +151,10 @@ module lmg_rx_reorder
   assign frontier_in_gap = frontier_offset < top_offset;
   assign frontier_held = held_q[frontier_q[SlotBits-1:0]];
   assign frontier_arriving = accept && (header.seq == frontier_q);
-  assign nak_slot_free = !nak_pending_q || nak_taken;
+  // Withdraw an offered NAK whose flit arrives before a header takes it. The offer is combinational
+  // so that a header built in the arrival cycle already carries an ACK instead.
+  assign nak_cancel = nak_pending_q && arrival_data && (header.seq == nak_seq_q);
+  assign nak_slot_free = !nak_pending_q || nak_taken || nak_cancel;
   assign nak_load = frontier_in_gap && !frontier_held && !frontier_arriving && nak_slot_free;
   assign frontier_step = frontier_in_gap && (frontier_held || frontier_arriving || nak_slot_free);
   assign frontier_advanced = frontier_q + SeqBits'(frontier_step);
@@ -187,7 +191,7 @@ module lmg_rx_reorder
       if (nak_load) begin
         nak_pending_q <= 1'b1;
         nak_seq_q     <= frontier_q;
-      end else if (nak_taken) begin
+      end else if (nak_taken || nak_cancel) begin
         nak_pending_q <= 1'b0;
       end
     end
@@ -235,7 +239,7 @@ module lmg_rx_reorder
   end
 
   // Outputs
-  assign nak_valid     = nak_pending_q;
+  assign nak_valid     = nak_pending_q && !nak_cancel;
   assign nak_seq       = nak_seq_q;
   assign release_seq   = release_q;
   assign top_seq       = top_q;
@@ -273,10 +277,15 @@ module lmg_rx_reorder
   else $error("lmg_rx_reorder: NAK taken while none offered");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    nak_pending_q && !nak_taken && !reinit |=> nak_pending_q && $stable(
+    nak_pending_q && !nak_taken && !nak_cancel && !reinit |=> nak_pending_q && $stable(
     nak_seq_q
   ))
   else $error("lmg_rx_reorder: offered NAK changed before it was taken");
+
+  // An offered NAK never names a held flit
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nak_pending_q |-> !held_q[nak_seq_q[SlotBits-1:0]])
+  else $error("lmg_rx_reorder: NAK offered for a held flit");
 `endif
 
 endmodule

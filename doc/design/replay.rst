@@ -180,7 +180,8 @@ The NAK queue holds up to eight sequences in order of distance from the ACK poin
 sent flag. An entry stays until the ACK passes it. A NAK of ``s`` in the window is handled in
 this order:
 
-1. During a go-back-N pass it is dropped.
+1. During a go-back-N pass, or while ``link.resync`` is high, it is dropped. The pass that
+   ``link.rewind`` starts when resync ends covers every NAK dropped in resync.
 2. If ``s`` has been replayed three times, a go-back-N pass starts.
 3. If ``s`` is already queued, nothing happens.
 4. If the queue holds eight entries, a go-back-N pass starts (the ninth outstanding NAK).
@@ -204,7 +205,10 @@ round trip). An expiry acts on the flit at the ACK point like a NAK, except that
 queued is marked not sent, so it is replayed again. A count of three, or a full queue without
 that entry, starts go-back-N instead. A NAK on ``rx_ctl`` in the same cycle goes first and the
 expiry is applied one cycle later. An ACK that advances, or a resend of the flit at the ACK point,
-cancels a pending expiry.
+cancels a pending expiry. An expiry applied in the read cycle that picks the flit at the ACK point
+finds its entry not yet sent and leaves it as it is, and the send in the next cycle restarts the
+timer and cancels any expiry due then. An entry is therefore never re-armed after its third
+replay, and the next expiry or NAK for it starts go-back-N.
 
 Expiries without ACK progress are counted. The expiry that brings the run to
 ``ctrl.replay_limit`` pulses ``retrain_request`` and starts a new run. ACK progress,
@@ -253,7 +257,8 @@ The modules carry concurrent assertions for: RAM read and write never in one cyc
 back, the ACK point moving only on an ACK in the window (or reinit), at most 256 flits
 unacknowledged, the NAK queue within eight entries and packed in sequence order with no
 duplicates, no insert into a full queue, new flits in sequence, ``new_flit`` held until
-accepted, replay reads inside the window, and no selective replay past three.
+accepted, replay reads inside the window, no selective replay past three, no timer re-arm of
+the entry being replayed in the same cycle, and never two NAK headers in a row.
 
 Verification
 ------------
@@ -304,6 +309,11 @@ and every event pulse. It runs on a fixed seed and ends with ``PASS tb_replay``.
      - Pulse in the first resync cycle, sequences restart at 0
    * - random
      - 3,000 flits at 1% loss each way, and 3,000 at 0.1% forward loss
+
+The protocol testbench ``dv/unit/protocol/tb_protocol.sv`` joins two ports (``lmg_replay`` and
+``lmg_rx_order`` each) through a flit channel with 16 cycles of delay each way and runs the
+directed tests of the link protocol model document. It is described in the receive ordering
+document.
 
 Build and run it from the repository root::
 

@@ -127,9 +127,12 @@ at most once per flit slot. A backlog therefore drains in the slots without arri
 
 The frontier steps over held slots at one sequence per cycle. At a slot that is not held it
 loads that sequence into the offered NAK (``adv.nak_valid``, ``adv.nak_seq``) and steps on.
-The offered NAK stays unchanged until ``nak_taken``, so you may sample it at any time before
-the header is built. The frontier never falls behind ``release``. Every hole is NAKed exactly
-once, and a hole whose replay is lost again is left to the sender's replay timer.
+The offered NAK stays unchanged until ``nak_taken``, with one exception: a good data flit with
+the offered sequence withdraws the offer in the cycle it arrives. ``adv.nak_valid`` is
+therefore combinational on ``rx_flit``, so a header built in the arrival cycle already carries
+an ACK, and a flit that arrives before its NAK has left is never NAKed. The frontier never
+falls behind ``release``. Every hole is NAKed at most once, and a hole whose NAK or replay is
+lost is left to the sender's replay timer.
 
 ``hole_seq`` is the oldest slot between ``release`` and ``top`` that is not held, or
 ``release`` when there is none. It is registered, so it trails the other pointers by one
@@ -231,7 +234,7 @@ Assertions
 Each module ends with concurrent assertions. They check that flits arrive at most every other
 cycle, the order ``release`` <= frontier <= ``top`` <= ``release`` + 256, that a stored flit
 lies in the window, one reorder RAM access and one unpacker presentation at a time, and that
-the offered NAK is stable until taken. The buffers check that the buffer never holds more than
+the offered NAK is stable until taken or withdrawn and never names a held slot. The buffers check that the buffer never holds more than
 ``BufferGranules`` granules and is never written past the credit, that a message starts only
 when complete, one row write per cycle, and that a cut granule is still in a combining row.
 The delivery block checks AXI4-Stream stability until TREADY, a start only on a ready VC, and
@@ -270,6 +273,38 @@ position, every message exactly once and in order per VC, and cut messages with 
    * - 5
      - Bursts of 12 and 40 lost flits with the replay timer off. Every lost sequence must be
        NAKed exactly once and no other sequence may be NAKed
+
+The protocol testbench ``dv/unit/protocol/tb_protocol.sv`` connects ``lmg_replay`` and
+``lmg_rx_order`` of two endpoints through a flit channel (16 cycles each way, a lost flit is
+passed with ``good`` low) and controls exactly which flits and headers are lost. Endpoint A
+sends one message per flit within B's credit limits, and B sends null flits that carry its
+headers. Every message must leave B's ``m_axis`` exactly once and in order per VC. Every NAK
+header of B is checked: for a lost flit only, at most once per hole, never for a flit that had
+arrived by the cycle in which the header was built, never in a resync header, and never two in
+a row while an ACK is due. The expected outcomes come from the link protocol model document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Expected
+   * - Timer expiry at the third replay (period 1, flit 5 and two replays lost)
+     - Three selective replays of flit 5, then go-back-N. An expiry in the read cycle that picks
+       the third replay is covered
+   * - Frontier meets an arriving flit (flit 0 lost, B's first header built in the cycle the
+       timer replay of 0 arrives, with the NAK for 0 already loaded)
+     - No NAK header, ``nak_sent`` 0, one replay, no duplicate
+   * - Retrain after a NAK (flits 0 to 3, flit 1 lost, retrain after the NAK for 1)
+     - First header of B after resync is ACK 1. The rewind pass is not counted as go-back-N
+   * - Replay lost again across the wrap (1022 lost twice, 1 lost once)
+     - One NAK each, one timer expiry with the NAK of 1 outstanding, no go-back-N
+   * - Lost NAK, then 300 cycles of lost headers
+     - One expiry and one replay recover the NAK. Each expiry gives one replay and one duplicate
+   * - Retrain in mid-replay with 128 flits held (flit 10 and its replay lost)
+     - Flit 10 sent three times, no expiry, at least 128 duplicates
+   * - Bursts of 12 and 40 lost flits
+     - Go-back-N exactly when a NAK finds eight outstanding (the ninth), as a reference of the
+       NAK queue rules predicts. All 12 holes NAKed once, at least the first nine of 40
 
 Build and run it as for every unit testbench (fixed seed 1). Measured latency was 4 to 5
 cycles for messages ending in the first half (5 when two complete together) and 5 cycles for

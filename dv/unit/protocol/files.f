@@ -1,0 +1,10 @@
+rtl/lmg_pkg.sv
+rtl/lmg_ram_1p.sv
+rtl/lmg_replay_nak_queue.sv
+rtl/lmg_replay.sv
+rtl/lmg_rx_reorder.sv
+rtl/lmg_rx_unpack.sv
+rtl/lmg_rx_buffer.sv
+rtl/lmg_rx_deliver.sv
+rtl/lmg_rx_order.sv
+dv/unit/protocol/tb_protocol.sv
