@@ -78,8 +78,9 @@ low on every ``m_axis``, ``s_vc_ready`` is low and received lane words are ignor
 that is waiting for the core when the core reset is asserted completes with PSLVERR.
 
 An APB reset alone resets only the APB side of the bridge. A transfer whose request has
-already crossed to the core completes there, and its response is dropped. The next transfer
-waits until that handshake has closed, then proceeds normally. Core state, links and traffic
+already crossed to the core completes there, and its response is dropped. A transfer started
+in the first cycle after ``presetn`` rises is held with PREADY low while the bridge leaves
+reset and that handshake closes, then completes normally. Core state, links and traffic
 are not affected.
 
 After a core reset the tile re-initializes every link (see Link management). The first message
@@ -235,7 +236,7 @@ Link management
 
 The link states are reset, training, resync, active and retrain (``STATUS.link_state`` values 0
 to 4). The training word format, lock rules and re-initialization handshake are given in the
-section Training below. A retrain is requested by software (``PORT_CTRL.retrain``), by the
+section Training and link states. A retrain is requested by software (``PORT_CTRL.retrain``), by the
 error-rate window, by a run of bad flits (loss of flit lock), by the heartbeat timeout, and by
 the replay progress limit. A retrain loses and duplicates nothing. A re-initialization (after a
 core reset of either tile) discards replay, reorder and NAK state and restarts sequences at 0.
@@ -712,7 +713,7 @@ Offset              Name         Type Description
 0x008               INJECT       RW   Bit 31 arm (self-clearing after the next issued
                                       beat), bits 9:8 ALU stage 0 to 2, bits 5:0 lane. The
                                       armed beat sees a residue error
-0x010               DISCARDS     RO   Contributions discarded
+0x010               DISCARDS     RO   VC 2 messages discarded by the engine
 0x014               CHECKSUMS    RO   Contributor checksum errors
 0x018               RESIDUES     RO   Arithmetic check errors
 0x01C               POISONED     RO   Results sent poisoned

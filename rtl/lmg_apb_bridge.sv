@@ -64,8 +64,11 @@ module lmg_apb_bridge
     .q    (req_sync)
   );
 
+  // Start with the acknowledge seen high, so that after an APB reset alone a new request waits
+  // until the core has closed any handshake that was in flight
   lmg_sync #(
-    .Width(1)
+    .Width     (1),
+    .ResetValue(1'b1)
   ) u_ack_sync (
     .clk  (pclk),
     .rst_n(presetn),

@@ -1,0 +1,274 @@
+Lamongan-LL top-level test plan
+===============================
+
+The top-level testbench joins two tiles, A and B, port to port through a channel model and
+checks everything that leaves them against a transaction-level reference model. It is written
+from the interface specification alone and never looks inside the tile. Every test runs from
+random initial state with assertions on, prints its progress, and ends with ``PASS <test>`` or
+a fatal error that names what went wrong.
+
+Testbench
+---------
+
+The testbench (``dv/top/tb_top.sv``) instantiates tile A and tile B with the build's
+configuration. Port ``p`` of A drives the receive lanes of port ``p`` of B through one channel
+object, and the reverse direction has its own. The core clock runs at 480 MHz and ``pclk`` at
+an unrelated period of about 140 MHz. Each tile has its own ``rst_n`` and ``presetn``.
+
+The classes are in ``dv/top/lmg_tb_pkg.sv``. Each cycle the testbench calls every agent and
+channel once, with the values that the tiles drove before the clock edge, and drives their
+outputs with nonblocking assignments.
+
+============================= ==================================================================
+Class                         Role
+============================= ==================================================================
+``lmg_axis_source``           Drives one ``s_axis``. Starts a message only on a VC whose
+                              ``s_vc_ready`` is high, holds each beat until TREADY, sets the
+                              start bit on first beats, and draws lengths of 1 to 32 granules
+                              and random VCs. Knobs add gaps, rounded TKEEP, over-long messages,
+                              messages cut by the next start, and beats without a start.
+``lmg_axis_sink``             Takes one ``m_axis`` with random TREADY and per-VC
+                              ``m_vc_ready``, held low or toggled. Checks the start bit, TKEEP,
+                              the error bit, that a beat is not withdrawn before TREADY, and
+                              that a message starts only while its VC is offered.
+``lmg_channel``               One direction of one port. Delay ``d`` (default 16), skew per
+                              lane of up to 8 cycles, lane reversal, bit flips, lane bursts,
+                              dropped lane words, bubbles, forced corruption for retrains, and
+                              whole-flit destruction at a set post-FEC flit error rate.
+``lmg_accel``                 Accelerator behind one port of A. Sends contributions under
+                              per-context credits and takes one credit back per result.
+``lmg_apb_agent``             APB4 master per tile with ``write``, ``read`` and
+                              ``expect_error`` tasks and a PREADY time-out.
+``lmg_scoreboard``            Expected messages per destination tile, port and VC, and the
+                              route of results to the reduction model.
+``lmg_red_model``             Contributions, rank-ordered results and result order per port.
+``lmg_latency_probe``         Cycle stamps for the latency test.
+``lmg_iv_tracker``            (key, IV) reuse check for the security build.
+============================= ==================================================================
+
+Channel model
+~~~~~~~~~~~~~
+
+The channel finds flit boundaries on the transmit side by checking the CRC-64 of each pair of
+half-flits, so it knows which words belong to which flit before it damages them. It logs the
+header of every flit (sequence, data or null, ACK or NAK) for the latency, burst and NAK
+checks. A destroyed flit gets sixteen random nonzero bytes in one lane word, which puts four
+bad symbols into each of the four codewords, so FEC cannot repair it and the CRC drops it. A
+single bit flip per flit is always correctable. Bubbles pause every lane for one cycle and lose
+nothing; the extra delay they add is absorbed by later idle words and is capped at 8 cycles.
+A dropped lane word is lost, which misaligns the lanes until the tile retrains.
+
+Every knob works whether or not the tile handles it yet.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+A message that A's ``s_axis`` port ``p`` accepts on VC ``v`` must come out of B's ``m_axis``
+port ``p`` on VC ``v`` exactly once and in acceptance order. Its expected content is the
+granules driven on ``s_axis`` with the last one rounded up to a whole granule (including the
+bytes that TKEEP left out), cut at 32 granules, or cut at the next start with the error bit.
+A duplicate, a missing message, or a reordering within one port and VC fails at once, and a
+message still owed at the end fails the test.
+
+Reduction results are computed in rank order, ``((r0 op r1) op r2) op r3``, one 32-bit word
+at a time by ``dv/top/lmg_ref_dpi.c``. FP32 adds use C ``float``, BF16 adds go through
+``float`` and round to nearest even, any NaN result is canonical (0x7FC00000 or 0x7FC0), min
+and max follow IEEE 754-2019 minimum and maximum, and INT32 wraps and compares signed. A result
+must match bit for bit, carry the context, chunk, format and operation of its chunk with rank
+0, result 1 and poison 0, carry the checksum of its block, and arrive in chunk order on every
+port in ``PORT_MASK``.
+
+``dv/top/gen_ref_vectors.py`` compiles the same C file into a shared library and compares it,
+rank by rank, with NumPy and ml_dtypes and with softfloatpy on every pair of corner operands
+from ``dv/tests/cases/red_corner_operands.txt`` and on 1,800 random operand sets of 2 to 4
+ranks. It also checks the CRC-64/XZ code against a bitwise Python version and the check value
+0x995DC9BBDF1939FA. It writes the vectors to ``build/top_<cfg>/ref_vectors.txt``, and the test
+``ref_selfcheck`` replays them through the SystemVerilog model.
+
+AES-GCM is not modelled yet. ``lmg_sec_model`` and ``lmg_iv_tracker`` mark where it goes.
+
+Running the tests
+-----------------
+
+``dv/top/top.mk`` builds one configuration and runs its tests. Select the build with
+``TOP_CFG`` (``default``, ``link`` or ``sec``, or ``CFG`` if ``TOP_CFG`` is unset). It uses
+``rtl/lmg_<cfg>.f``, or, while that list does not exist, every ``rtl/*.sv`` file with the
+packages first.
+
+.. code-block:: sh
+
+   make -f Makefile top-build TOP_CFG=default        # build/top_default/Vtb_top
+   make -j8 -f Makefile top-test TOP_CFG=default     # every test of the build, in parallel
+   make -f Makefile top-run-smoke TOP_SEED=3         # one test, log in build/top_default/smoke.log
+   make -f Makefile top-test-long TOP_GBN_FLITS=200000
+
+A run is ``Vtb_top +test=NAME +seed=N +verilator+rand+reset+2 +verilator+seed+N``. Other
+plusargs are ``+vectors=FILE`` (``ref_selfcheck``), ``+flits=N`` (``gbn_1e3``, default
+200,000), ``+window=N`` (cycles measured by ``goodput`` and ``red_throughput``),
+``+max_cycles=N`` (run budget, default 2,000,000) and ``+stall_cycles=N`` (watchdog, default
+20,000 cycles without a delivery, a result or an APB transfer while work is outstanding).
+
+Before traffic, every test resets both tiles, waits for ``STATUS.link_state`` to read active on
+every port of both tiles, and, for reduction tests, writes ``PORT_CTRL.engine_mode`` on every
+port of B (enable off, then on, so that training tells A). A test that needs the reduction
+engine fails with a message in the link build, and every test fails in the security build
+until keys can be loaded.
+
+Tests
+-----
+
+Link and streams
+~~~~~~~~~~~~~~~~
+
+========================== ==================================================== ================
+Test                       What it checks                                       Covers
+========================== ==================================================== ================
+``ref_selfcheck``          The DPI reference against the generated vectors      Verification
+                                                                                method
+``smoke``                  One message per VC per port in both directions       Delivery
+``random_traffic``         150 messages per port and direction on all VCs,      Exactly once,
+                           with random TREADY, toggling ``m_vc_ready`` and      in order
+                           source gaps
+``vc_stall``               Each VC in turn held low at B while all VCs are      A stalled VC
+                           sent, enough to use up its credit; the other VCs     never blocks
+                           must drain                                           another
+``skew_bubbles``           Lane skew 0 to 8 per lane, reversal on odd ports,    lmg_phy_adapt
+                           bubbles; ``STATUS`` lanes reversed matches
+``latency``                Sparse messages with no skew or errors, transmit     Path latency
+                           latency against 14 and receive against 22            targets,
+                                                                                review row 4
+``axis_rules``             TKEEP rounding, over-long cut, cut by start, beat    AXI4-Stream
+                           without start; exact counts, IRQ_STATUS, IRQ pin     rules
+                           and W1C
+``regs``                   ID, BUILD, SCRATCH, reset values, unmapped           Register map
+                           addresses, counters count and clear
+``idle_gaps``              Messages with idle gaps in both directions; NAK,     Review row 5
+                           replay, timer and go-back-N counters stay zero
+========================== ==================================================== ================
+
+Errors and replay
+~~~~~~~~~~~~~~~~~
+
+========================== ==================================================== ================
+Test                       What it checks                                       Covers
+========================== ==================================================== ================
+``fec_bitflip``            One bit flip in 10% of flits on every link;          FEC correction
+                           corrections counted, no CRC error, no replay
+``replay_random``          Flits destroyed at 1e-2 and short lane bursts on     Selective
+                           every link; exact delivery, replays counted          replay
+``acknak_loss``            The flit that carries a NAK is destroyed; the        Corner case:
+                           replay timer recovers; then errors on the reverse    lost ACK/NAK
+                           direction
+``burst12``, ``burst40``   12 and 40 consecutive flits destroyed with the       Review row 9
+                           lock-loss run raised to 100; no hole NAKed twice,
+                           go-back-N started, exact delivery
+``goodput``                Port 0 at full rate, one VC and then mixed VCs,      Goodput target,
+                           error-free and at a flit error rate of 1e-2 both     review row 8
+                           ways; ratio at least 0.95
+``gbn_1e3``                200,000 flits at 1e-3 on port 0; ``go_back_n``       Go-back-N target
+                           counters of both tiles read zero
+``nak_latency``            Twenty single flit losses; NAK arrival at A to the   Replay latency
+                           replayed flit on A's lanes, at most 24 cycles        target
+``retrain_mid_traffic``    Software retrain on one port and loss of lock on     Lossless
+                           another during traffic; retrain counted, exact       retrain
+``retrain_mid_replay``     Retrain requested with replays outstanding and       Corner case:
+                           errors at 5e-2                                       retrain
+                                                                                mid-replay
+``retrain_noisy``          Bit flips on every lane during training and three    Review row 12
+                           forced retrains; both ends return to active, then
+                           exact traffic
+========================== ==================================================== ================
+
+Resets
+~~~~~~
+
+============================ ================================================== ================
+Test                         What it checks                                     Covers
+============================ ================================================== ================
+``reset_core_mid_traffic``   Core reset of B alone in traffic on every VC; A    Review row 6
+                             delivers only whole or error-marked messages,
+                             traffic after re-initialization is exact
+``reset_core_mid_message``   Core reset of A with ``s_axis`` and ``m_axis``     Review row 14
+                             messages open; the crossbar carries on without a
+                             start and the tile drops those beats
+``reset_apb_alone``          APB reset of A in traffic; the first access after  Reset of one
+                             it reads ID or ends with PSLVERR, the next reads   domain
+                             ID, core registers keep their values
+``reset_first_access``       An access in the first ``pclk`` cycle after a      First cycle
+                             core reset, an APB reset and both                  after reset
+``reset_apb_in_core_reset``  Reads and writes during a core reset end with      No access
+                             PSLVERR and have no effect                         during reset
+============================ ================================================== ================
+
+During a core reset the testbench also checks, every cycle, that TREADY, TVALID on ``m_axis``
+and ``s_vc_ready`` of the tile in reset are low.
+
+Reduction
+~~~~~~~~~
+
+============================ ================================================== ================
+Test                         What it checks                                     Covers
+============================ ================================================== ================
+``red_formats``              Every format and operation, 2 to 4 ranks, six      Arithmetic
+                             chunks, on every port
+``red_many_contexts``        64 contexts with random formats, operations and    Rank gate,
+                             rank counts, rank 0 sent last                      rank order
+``red_rank0_last``           Rank 0 late and on a link losing 5% of its flits   Corner case:
+                                                                                rank 0 held by
+                                                                                replays
+``red_vc2_modes``            A holds ``m_vc_ready[2]`` low on port 0; every     Review row 1
+                             contributor still spends all its slots; a
+                             non-contribution on VC 2 is counted in
+                             ``vc2_discard``
+``red_port_mask``            Port 3 down and masked; then port 1 stalled for    Review rows 2
+                             4,000 cycles; nothing lost, results resume         and 13
+``red_vc2_mixed``            Full-rate VC 2 traffic from B's ``s_axis`` port    Review row 3
+                             0 while results leave through it; no TREADY drop
+                             inside a message
+``red_throughput``           Four ports each sending BF16 contributions back    Reduction
+                             to back with different skews; results at 0.5       target, review
+                             chunks per cycle; then a residue error and         row 10
+                             replays on the rank 0 port
+``red_error_seeds``          One workload run twice under different error       Invariant:
+                             seeds; results equal to the model and to each      same bits
+                             other                                              whatever errors
+``red_residue``              Six injected residue errors in mid-stream;         Corner case:
+                             counted, results still exact and not poisoned      residue error
+============================ ================================================== ================
+
+Security build
+~~~~~~~~~~~~~~
+
+``sec_reset_rekey`` (review row 7) is listed for the security build. It cannot run until the
+security window's key registers are specified and the AES-GCM reference exists, so it fails
+with that reason. The channel monitor already feeds every data flit to ``lmg_iv_tracker``,
+which fails when one key slot and one extended sequence carry two different ciphertexts.
+
+Cover points
+------------
+
+The tests below fail when the event that they aim at does not happen.
+
+==================================================== ==============================================
+Cover point                                          Test that fails without it
+==================================================== ==============================================
+Messages of 1, 8, 9 and 32 granules on every VC      ``random_traffic``
+Source waits on ``s_vc_ready`` low                   ``vc_stall``
+FEC correction counted                               ``fec_bitflip``
+Flit dropped and replayed                            ``replay_random``, ``retrain_mid_replay``
+NAK followed by a replay                             ``nak_latency``
+NAK-carrying flit lost, timer expiry                 ``acknak_loss``
+Nine or more holes NAKed, go-back-N                  ``burst12``, ``burst40``
+Retrain by software and by loss of lock              ``retrain_mid_traffic``
+PSLVERR during core reset                            ``reset_apb_in_core_reset``
+Every format with every operation                    ``red_formats``
+Contributions accepted while results are held        ``red_vc2_modes``
+Non-contribution discarded at an engine-mode port    ``red_vc2_modes``
+Residue error counted                                ``red_residue``
+==================================================== ==============================================
+
+The following are driven by the stimulus and reported in the log, but not yet checked as
+events: ``m_vc_ready`` toggling at a message start (``random_traffic``), messages lost or
+error-marked by a peer reset (``reset_core_mid_traffic``, which prints both counts), rank 0
+arriving last (``red_many_contexts``, ``red_rank0_last``), and the engine stalled by a full
+result queue (``red_port_mask``).

@@ -1,0 +1,146 @@
+/* Lamongan-LL reference arithmetic */
+
+#include <math.h>
+#include <stdint.h>
+#include <string.h>
+
+#ifdef LMG_REF_STANDALONE
+typedef uint32_t svBitVecVal;
+#else
+#include "svdpi.h"
+#endif
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+enum { FMT_FP32 = 0, FMT_BF16 = 1, FMT_INT32 = 2 };
+enum { OP_SUM = 0, OP_MIN = 1, OP_MAX = 2 };
+
+#define CANON_NAN32 0x7FC00000u
+#define CANON_NAN16 0x7FC0u
+
+static float bits_to_float(uint32_t u) {
+  float f;
+  memcpy(&f, &u, sizeof f);
+  return f;
+}
+
+static uint32_t float_to_bits(float f) {
+  uint32_t u;
+  memcpy(&u, &f, sizeof u);
+  return u;
+}
+
+static int is_nan32(uint32_t u) { return (u & 0x7F800000u) == 0x7F800000u && (u & 0x007FFFFFu) != 0; }
+
+/* IEEE 754-2019 minimum and maximum on binary32 bit patterns, NaN canonical */
+static uint32_t minmax32(uint32_t a, uint32_t b, int want_max) {
+  float fa, fb;
+  if (is_nan32(a) || is_nan32(b)) return CANON_NAN32;
+  fa = bits_to_float(a);
+  fb = bits_to_float(b);
+  if (fa < fb) return want_max ? b : a;
+  if (fb < fa) return want_max ? a : b;
+  /* equal values: only the zeros differ in bits, and -0 is below +0 */
+  return want_max ? (a & b) : (a | b);
+}
+
+static uint32_t fp32_op(int op, uint32_t a, uint32_t b) {
+  volatile float fa = bits_to_float(a);
+  volatile float fb = bits_to_float(b);
+  volatile float r;
+  uint32_t u;
+  if (op == OP_SUM) {
+    r = fa + fb;
+    u = float_to_bits(r);
+    return is_nan32(u) ? CANON_NAN32 : u;
+  }
+  return minmax32(a, b, op == OP_MAX);
+}
+
+/* Round a binary32 pattern to bfloat16, nearest even; NaN handled by the caller */
+static uint16_t round_to_bf16(uint32_t u) {
+  uint32_t lsb = (u >> 16) & 1u;
+  return (uint16_t)((u + 0x7FFFu + lsb) >> 16);
+}
+
+static uint16_t bf16_op(int op, uint16_t a, uint16_t b) {
+  uint32_t wa = (uint32_t)a << 16;
+  uint32_t wb = (uint32_t)b << 16;
+  uint32_t r;
+  if (op == OP_SUM) {
+    r = fp32_op(OP_SUM, wa, wb);
+    if (r == CANON_NAN32) return CANON_NAN16;
+    return round_to_bf16(r);
+  }
+  r = minmax32(wa, wb, op == OP_MAX);
+  return r == CANON_NAN32 ? CANON_NAN16 : (uint16_t)(r >> 16);
+}
+
+static uint32_t int32_op(int op, uint32_t a, uint32_t b) {
+  int32_t sa = (int32_t)a;
+  int32_t sb = (int32_t)b;
+  if (op == OP_SUM) return a + b;
+  if (op == OP_MIN) return (uint32_t)(sa < sb ? sa : sb);
+  return (uint32_t)(sa > sb ? sa : sb);
+}
+
+/* One 32-bit word of a block: one FP32 lane, two BF16 lanes (low half first) or one INT32 lane */
+uint32_t lmg_ref_op32(int fmt, int op, uint32_t a, uint32_t b) {
+  switch (fmt) {
+    case FMT_FP32:
+      return fp32_op(op, a, b);
+    case FMT_BF16:
+      return (uint32_t)bf16_op(op, (uint16_t)a, (uint16_t)b) |
+             ((uint32_t)bf16_op(op, (uint16_t)(a >> 16), (uint16_t)(b >> 16)) << 16);
+    default:
+      return int32_op(op, a, b);
+  }
+}
+
+/* CRC-64/XZ: ECMA-182 polynomial reflected, init and final XOR all ones */
+static uint64_t crc_table[256];
+static int crc_ready;
+
+static void crc_init(void) {
+  const uint64_t poly = 0xC96C5795D7870F42ull;
+  for (int i = 0; i < 256; i++) {
+    uint64_t c = (uint64_t)i;
+    for (int k = 0; k < 8; k++) c = (c & 1) ? (c >> 1) ^ poly : c >> 1;
+    crc_table[i] = c;
+  }
+  crc_ready = 1;
+}
+
+uint64_t lmg_ref_crc64_bytes(const uint8_t* data, int nbytes) {
+  uint64_t c = ~0ull;
+  if (!crc_ready) crc_init();
+  for (int i = 0; i < nbytes; i++) c = crc_table[(c ^ data[i]) & 0xFF] ^ (c >> 8);
+  return ~c;
+}
+
+static void unpack_bytes(const svBitVecVal* v, uint8_t* out, int nbytes) {
+  for (int i = 0; i < nbytes; i++) out[i] = (uint8_t)(v[i / 4] >> (8 * (i % 4)));
+}
+
+/* CRC over the first nbytes of a 2,048-bit flit, byte 0 in bits 7:0 */
+uint64_t lmg_ref_crc64(const svBitVecVal* flit, int nbytes) {
+  uint8_t bytes[256];
+  unpack_bytes(flit, bytes, nbytes);
+  return lmg_ref_crc64_bytes(bytes, nbytes);
+}
+
+/* Nonzero when bytes 240..247 hold the CRC of bytes 0..239, little-endian */
+int lmg_ref_flit_ok(const svBitVecVal* flit) {
+  uint8_t bytes[256];
+  uint64_t crc, stored = 0;
+  unpack_bytes(flit, bytes, 256);
+  crc = lmg_ref_crc64_bytes(bytes, 240);
+  for (int i = 7; i >= 0; i--) stored = (stored << 8) | bytes[240 + i];
+  return crc == stored;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,1268 @@
+// Lamongan-LL top-level testbench classes
+
+`timescale 1ps / 1ps
+
+package lmg_tb_pkg;
+  import lmg_pkg::*;
+
+  // Reference arithmetic and CRC in C
+  import "DPI-C" function int unsigned lmg_ref_op32(
+    input int fmt,
+    input int op,
+    input int unsigned a,
+    input int unsigned b
+  );
+  import "DPI-C" function int lmg_ref_flit_ok(input bit [FlitBits-1:0] flit);
+  import "DPI-C" function longint unsigned lmg_ref_crc64(
+    input bit [FlitBits-1:0] flit,
+    input int nbytes
+  );
+
+  typedef logic [GranuleBits-1:0] granule_t;
+  typedef granule_t granule_q_t[$];
+  typedef logic [BlockBits-1:0] block_t;
+
+  localparam logic [15:0] MsgMagic = 16'hA5C3;
+  localparam int unsigned NumTiles = 2;
+  localparam int unsigned NumStreams = NumTiles * NumPorts * NumVcs;
+
+  // Port counters in register order, counter i at 0x040 + 4i
+  typedef enum int {
+    CntVc2Discard      = 0,
+    CntLostMessage     = 1,
+    CntFramingError    = 2,
+    CntOverlength      = 3,
+    CntTkeepError      = 4,
+    CntRetrain         = 5,
+    CntTimerExpiry     = 6,
+    CntGoBackN         = 7,
+    CntReplay          = 8,
+    CntNakReceived     = 9,
+    CntNakSent         = 10,
+    CntOutOfWindow     = 11,
+    CntDuplicate       = 12,
+    CntTagError        = 13,
+    CntFecUncorrectable = 14,
+    CntFecCorrected    = 15,
+    CntCrcError        = 16,
+    CntFlitReceived    = 17,
+    CntFlitSent        = 18
+  } lmg_counter_e;
+
+  // Failure and progress reporting
+  class lmg_tb_log;
+    static int unsigned errors;
+
+    static function void fail(string msg);
+      errors++;
+      $display("[%0t] ERROR %s", $time, msg);
+      $fatal(1, msg);
+    endfunction
+
+    static function void info(string msg);
+      $display("[%0t] %s", $time, msg);
+    endfunction
+  endclass
+
+  // Small generator with its own stream, so that error seeds leave traffic alone
+  class lmg_rng;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 1;
+      void'(next());
+    endfunction
+
+    function longint unsigned next();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return state * 64'h2545_F491_4F6C_DD1D;
+    endfunction
+
+    function int unsigned range(int unsigned lo, int unsigned hi);
+      longint unsigned span;
+      span = longint'(hi) - longint'(lo) + 1;
+      return lo + int'(next() % span);
+    endfunction
+
+    function bit chance_ppm(int unsigned ppm);
+      if (ppm == 0) return 1'b0;
+      return (next() % 1000000) < longint'(ppm);
+    endfunction
+
+    function bit chance_pct(int unsigned pct);
+      return range(1, 100) <= pct;
+    endfunction
+
+    function granule_t granule();
+      return {next(), next()};
+    endfunction
+
+    function logic [31:0] word();
+      return 32'(next() >> 32);
+    endfunction
+  endclass
+
+  typedef enum int {
+    MsgData,
+    MsgContribution,
+    MsgDiscard
+  } lmg_msg_kind_e;
+
+  // One AXI4-Stream message as driven on s_axis
+  class lmg_msg;
+    static longint unsigned next_id;
+    longint unsigned id;
+    int src_tile;
+    int port;
+    lmg_vc_e vc;
+    lmg_msg_kind_e kind;
+    granule_t payload[$];
+    int last_keep_bytes;
+    int cut_beats;
+    bit orphan;
+    bit strict;
+    longint accept_cycle;
+
+    function new();
+      id = next_id++;
+      last_keep_bytes = GranuleBytes;
+      cut_beats = 0;
+      strict = 1'b1;
+      accept_cycle = -1;
+      kind = MsgData;
+    endfunction
+
+    function int full_beats();
+      return (payload.size() + BeatGranules - 1) / BeatGranules;
+    endfunction
+
+    function bit is_cut();
+      return cut_beats > 0 && cut_beats < full_beats();
+    endfunction
+
+    function int beats();
+      return is_cut() ? cut_beats : full_beats();
+    endfunction
+
+    // Granules the receiver must deliver: cut at the next start, ended at 32
+    function granule_q_t expected();
+      granule_q_t g;
+      int n;
+      n = payload.size();
+      if (is_cut()) n = cut_beats * BeatGranules;
+      if (n > MaxMsgGranules) n = MaxMsgGranules;
+      for (int i = 0; i < n; i++) g.push_back(payload[i]);
+      return g;
+    endfunction
+
+    function string describe();
+      return $sformatf("msg %0d (tile %0d port %0d vc %0d, %0d granules%s%s)", id, src_tile, port,
+                       vc, payload.size(), is_cut() ? ", cut" : "", strict ? "" : ", lossy");
+    endfunction
+  endclass
+
+  // Key of a data message: tile, port, VC, length and serial from its first granule
+  function automatic longint unsigned msg_key(granule_t g);
+    return g[111:48];
+  endfunction
+
+  // Latency probe fed by the sources, the channel monitors and the sinks
+  class lmg_latency_probe;
+    bit enable;
+    longint accept_cycle[longint unsigned];
+    longint arrive_cycle[longint unsigned];
+    int tx_samples[$];
+    int rx_samples[$];
+
+    function void note_accept(granule_t g, longint cyc);
+      if (enable && g[127:112] == MsgMagic) accept_cycle[msg_key(g)] = cyc;
+    endfunction
+
+    function void note_flit(granule_t g, longint first_word, int delay);
+      longint unsigned key;
+      if (!enable || g[127:112] != MsgMagic) return;
+      key = msg_key(g);
+      if (!accept_cycle.exists(key) || arrive_cycle.exists(key)) return;
+      tx_samples.push_back(int'(first_word - accept_cycle[key]));
+      arrive_cycle[key] = first_word + longint'(delay);
+    endfunction
+
+    function void note_delivery(granule_t g, longint cyc);
+      longint unsigned key;
+      if (!enable || g[127:112] != MsgMagic) return;
+      key = msg_key(g);
+      if (!arrive_cycle.exists(key)) return;
+      rx_samples.push_back(int'(cyc - arrive_cycle[key]));
+      arrive_cycle.delete(key);
+    endfunction
+  endclass
+
+  // One collective context as set up over APB
+  class lmg_red_ctx_cfg;
+    int id;
+    lmg_fmt_e fmt;
+    lmg_op_e op;
+    int ranks;
+    int rank_port[MaxRanks];
+    int slot_base[NumPorts];
+    int slot_count[NumPorts];
+    int chunks;
+
+    function int rank_on_port(int port);
+      for (int r = 0; r < ranks; r++) if (rank_port[r] == port) return r;
+      return -1;
+    endfunction
+
+    function logic [31:0] cfg_word(bit enable);
+      logic [31:0] w;
+      w = '0;
+      w[0] = enable;
+      w[2:1] = fmt;
+      w[4:3] = op;
+      w[7:5] = 3'(ranks);
+      for (int r = 0; r < MaxRanks; r++) w[8+2*r+:2] = 2'(rank_port[r < ranks ? r : 0]);
+      return w;
+    endfunction
+  endclass
+
+  // Reduction reference: contributions, rank-ordered results, per-port result order
+  class lmg_red_model;
+    lmg_red_ctx_cfg ctx[int];
+    block_t blocks[longint unsigned];
+    int next_result[NumPorts][int];
+    logic [NumPorts-1:0] port_mask;
+    longint results_checked;
+    int run;
+    block_t seen[longint unsigned];
+    bit compare_runs;
+
+    function new();
+      port_mask = '1;
+    endfunction
+
+    function longint unsigned key(int c, int k, int r);
+      return (longint'(c) << 24) | (longint'(k) << 4) | longint'(r);
+    endfunction
+
+    // Operand words: mostly well-scaled values, some raw bit patterns and specials
+    function logic [15:0] random_bf16(lmg_rng rng);
+      int unsigned pick;
+      pick = rng.range(1, 100);
+      if (pick <= 80) return {rng.word() % 2 == 1, 8'(rng.range(110, 140)), 7'(rng.word())};
+      if (pick <= 90) return {rng.word() % 2 == 1, 8'h00, 7'(rng.word())};
+      return 16'(rng.word());
+    endfunction
+
+    function block_t random_block(lmg_rng rng, lmg_fmt_e fmt);
+      block_t b;
+      for (int w = 0; w < BlockWords; w++) begin
+        int unsigned pick;
+        pick = rng.range(1, 100);
+        case (fmt)
+          FmtFp32: begin
+            if (pick <= 80) b[32*w+:32] = {rng.word() % 2 == 1, 8'(rng.range(110, 140)), 23'(rng.word())};
+            else if (pick <= 90) b[32*w+:32] = {rng.word() % 2 == 1, 8'h00, 23'(rng.word())};
+            else b[32*w+:32] = rng.word();
+          end
+          FmtBf16: b[32*w+:32] = {random_bf16(rng), random_bf16(rng)};
+          default: b[32*w+:32] = rng.word();
+        endcase
+      end
+      return b;
+    endfunction
+
+    function void add_context(lmg_red_ctx_cfg cfg, lmg_rng rng);
+      ctx[cfg.id] = cfg;
+      for (int k = 0; k < cfg.chunks; k++) begin
+        for (int r = 0; r < cfg.ranks; r++) blocks[key(cfg.id, k, r)] = random_block(rng, cfg.fmt);
+      end
+      for (int p = 0; p < NumPorts; p++) next_result[p][cfg.id] = 0;
+    endfunction
+
+    function void restart();
+      foreach (ctx[c]) for (int p = 0; p < NumPorts; p++) next_result[p][c] = 0;
+      run++;
+    endfunction
+
+    function logic [31:0] checksum(block_t b);
+      logic [31:0] sum;
+      sum = '0;
+      for (int w = 0; w < BlockWords; w++) sum += b[32*w+:32];
+      return sum;
+    endfunction
+
+    function block_t fold(lmg_fmt_e fmt, lmg_op_e op, int ranks, block_t operand[MaxRanks]);
+      block_t acc;
+      acc = operand[0];
+      for (int r = 1; r < ranks; r++) begin
+        for (int w = 0; w < BlockWords; w++) begin
+          acc[32*w+:32] = lmg_ref_op32(int'(fmt), int'(op), acc[32*w+:32], operand[r][32*w+:32]);
+        end
+      end
+      return acc;
+    endfunction
+
+    function block_t expected_block(int c, int k);
+      block_t operand[MaxRanks];
+      lmg_red_ctx_cfg cfg;
+      cfg = ctx[c];
+      for (int r = 0; r < MaxRanks; r++) operand[r] = r < cfg.ranks ? blocks[key(c, k, r)] : '0;
+      return fold(cfg.fmt, cfg.op, cfg.ranks, operand);
+    endfunction
+
+    function granule_q_t contribution(int c, int k, int r);
+      granule_q_t g;
+      lmg_red_header_t h;
+      block_t b;
+      b = blocks[key(c, k, r)];
+      h = '0;
+      h.checksum = checksum(b);
+      h.context_id = ContextBits'(c);
+      h.chunk = ChunkBits'(k);
+      h.rank = RankBits'(r);
+      h.fmt = ctx[c].fmt;
+      h.op = ctx[c].op;
+      g.push_back(granule_t'(h));
+      for (int i = 0; i < BlockBytes / GranuleBytes; i++) g.push_back(b[GranuleBits*i+:GranuleBits]);
+      return g;
+    endfunction
+
+    function bit is_result(granule_q_t g);
+      lmg_red_header_t h;
+      if (g.size() != RedMsgGranules) return 1'b0;
+      h = lmg_red_header_t'(g[0]);
+      return h.result && h.reserved == '0;
+    endfunction
+
+    function void result_arrived(int port, granule_q_t g, bit err);
+      lmg_red_header_t h;
+      block_t b;
+      block_t want;
+      int c;
+      int k;
+      h = lmg_red_header_t'(g[0]);
+      for (int i = 0; i < BlockBytes / GranuleBytes; i++) b[GranuleBits*i+:GranuleBits] = g[1+i];
+      c = int'(h.context_id);
+      if (err) lmg_tb_log::fail($sformatf("result for context %0d on port %0d has TUSER error", c, port));
+      if (!port_mask[port]) lmg_tb_log::fail($sformatf("result on masked port %0d", port));
+      if (!ctx.exists(c)) lmg_tb_log::fail($sformatf("result for unknown context %0d", c));
+      k = next_result[port][c];
+      if (int'(h.chunk) != (k % (1 << ChunkBits))) begin
+        lmg_tb_log::fail($sformatf("port %0d context %0d: result for chunk %0d, expected chunk %0d",
+                                   port, c, h.chunk, k));
+      end
+      if (k >= ctx[c].chunks) lmg_tb_log::fail($sformatf("port %0d context %0d: extra result", port, c));
+      want = expected_block(c, k);
+      if (h.poison) lmg_tb_log::fail($sformatf("port %0d context %0d chunk %0d poisoned", port, c, k));
+      if (h.rank != '0) lmg_tb_log::fail($sformatf("port %0d context %0d chunk %0d: result rank %0d", port, c, k, h.rank));
+      if (h.fmt != ctx[c].fmt || h.op != ctx[c].op) begin
+        lmg_tb_log::fail($sformatf("port %0d context %0d chunk %0d: format %0d op %0d, expected %0d %0d",
+                                   port, c, k, h.fmt, h.op, ctx[c].fmt, ctx[c].op));
+      end
+      if (b !== want) begin
+        for (int w = 0; w < BlockWords; w++) begin
+          if (b[32*w+:32] !== want[32*w+:32]) begin
+            string ops;
+            ops = "";
+            for (int r = 0; r < ctx[c].ranks; r++) begin
+              ops = {ops, $sformatf(" r%0d=%08h", r, blocks[key(c, k, r)][32*w+:32])};
+            end
+            lmg_tb_log::fail($sformatf(
+                "port %0d context %0d chunk %0d word %0d: got %08h expected %08h (fmt %0d op %0d%s)",
+                port, c, k, w, b[32*w+:32], want[32*w+:32], ctx[c].fmt, ctx[c].op, ops));
+          end
+        end
+      end
+      if (h.checksum != checksum(want)) begin
+        lmg_tb_log::fail($sformatf("port %0d context %0d chunk %0d: checksum %08h expected %08h", port,
+                                   c, k, h.checksum, checksum(want)));
+      end
+      if (compare_runs && port == 0) begin
+        longint unsigned seen_key;
+        seen_key = key(c, k, 0);
+        if (run > 0 && seen.exists(seen_key) && seen[seen_key] !== b) begin
+          lmg_tb_log::fail($sformatf("context %0d chunk %0d differs between runs", c, k));
+        end
+        seen[seen_key] = b;
+      end
+      next_result[port][c] = k + 1;
+      results_checked++;
+    endfunction
+
+    function longint next_result_total(int port);
+      longint n;
+      n = 0;
+      foreach (ctx[c]) n += longint'(next_result[port][c]);
+      return n;
+    endfunction
+
+    function int outstanding();
+      int n;
+      n = 0;
+      foreach (ctx[c]) begin
+        for (int p = 0; p < NumPorts; p++) if (port_mask[p]) n += ctx[c].chunks - next_result[p][c];
+      end
+      return n;
+    endfunction
+  endclass
+
+  // Accelerator behind one port of tile A: contributions under per-context credits
+  class lmg_accel;
+    int port;
+    lmg_red_model model;
+    lmg_rng rng;
+    int ctxs[$];
+    int rank_of[int];
+    int credit[int];
+    int next_chunk[int];
+    longint hold_until[int];
+    int rr;
+    longint sent;
+    bit enable;
+    int depth;
+
+    function new(int port_index, lmg_red_model red_model, longint unsigned seed);
+      port = port_index;
+      model = red_model;
+      rng = new(seed);
+      depth = 2;
+    endfunction
+
+    function void clear();
+      ctxs.delete();
+      rank_of.delete();
+      credit.delete();
+      next_chunk.delete();
+      hold_until.delete();
+      rr = 0;
+    endfunction
+
+    function void add(int c, int rank, int credits, longint start_cycle);
+      ctxs.push_back(c);
+      rank_of[c] = rank;
+      credit[c] = credits;
+      next_chunk[c] = 0;
+      hold_until[c] = start_cycle;
+    endfunction
+
+    function void credit_return(int c);
+      if (credit.exists(c)) credit[c]++;
+    endfunction
+
+    function lmg_msg next_message(longint cyc);
+      int n;
+      n = ctxs.size();
+      for (int i = 0; i < n; i++) begin
+        int c;
+        c = ctxs[(rr + i) % n];
+        if (credit[c] > 0 && next_chunk[c] < model.ctx[c].chunks && cyc >= hold_until[c]) begin
+          lmg_msg m;
+          m = new();
+          m.src_tile = 0;
+          m.port = port;
+          m.vc = VcReduction;
+          m.kind = MsgContribution;
+          m.payload = model.contribution(c, next_chunk[c], rank_of[c]);
+          credit[c]--;
+          next_chunk[c]++;
+          rr = (rr + i + 1) % n;
+          sent++;
+          return m;
+        end
+      end
+      return null;
+    endfunction
+  endclass
+
+  // Expected messages per destination tile, port and VC
+  class lmg_scoreboard;
+    lmg_msg expect_q[NumStreams][$];
+    lmg_red_model red;
+    lmg_accel accel[NumPorts];
+    bit red_active;
+    bit lossy;
+    longint delivered;
+    longint lost;
+    longint truncated;
+    longint progress;
+    longint granules[NumStreams];
+
+    function int stream(int tile, int port, int vc);
+      return (tile * NumPorts + port) * NumVcs + vc;
+    endfunction
+
+    function void accepted(lmg_msg m, longint cyc);
+      m.accept_cycle = cyc;
+      if (lossy) m.strict = 1'b0;
+      if (m.kind == MsgData) expect_q[stream(1 - m.src_tile, m.port, int'(m.vc))].push_back(m);
+      progress++;
+    endfunction
+
+    // Make everything in flight droppable, for a reset of one tile
+    function void make_lossy();
+      lossy = 1'b1;
+      foreach (expect_q[s]) foreach (expect_q[s][i]) expect_q[s][i].strict = 1'b0;
+    endfunction
+
+    function int outstanding();
+      int n;
+      n = 0;
+      foreach (expect_q[s]) foreach (expect_q[s][i]) if (expect_q[s][i].strict) n++;
+      return n;
+    endfunction
+
+    function bit same(granule_q_t a, granule_q_t b);
+      if (a.size() != b.size()) return 1'b0;
+      foreach (a[i]) if (a[i] !== b[i]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit prefix(granule_q_t part, granule_q_t whole);
+      if (part.size() > whole.size() || part.size() == 0) return 1'b0;
+      foreach (part[i]) if (part[i] !== whole[i]) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function string first_difference(granule_q_t got, granule_q_t want);
+      int n;
+      n = got.size() < want.size() ? got.size() : want.size();
+      for (int i = 0; i < n; i++) begin
+        if (got[i] !== want[i]) return $sformatf("granule %0d got %032h expected %032h", i, got[i], want[i]);
+      end
+      return $sformatf("length %0d expected %0d", got.size(), want.size());
+    endfunction
+
+    function void deliver(int tile, int port, lmg_vc_e vc, granule_q_t g, bit err, longint cyc);
+      int s;
+      s = stream(tile, port, int'(vc));
+      progress++;
+      granules[s] += g.size();
+
+      // Route results to the reduction checker
+      if (red_active && tile == 0 && vc == VcReduction && red.is_result(g)) begin
+        lmg_red_header_t h;
+        h = lmg_red_header_t'(g[0]);
+        red.result_arrived(port, g, err);
+        if (accel[port] != null) accel[port].credit_return(int'(h.context_id));
+        return;
+      end
+
+      while (expect_q[s].size() > 0) begin
+        lmg_msg m;
+        granule_q_t want;
+        bit want_err;
+        m = expect_q[s][0];
+        want = m.expected();
+        want_err = m.is_cut();
+        if (same(g, want) && err == want_err) begin
+          void'(expect_q[s].pop_front());
+          delivered++;
+          return;
+        end
+        if (!m.strict) begin
+          void'(expect_q[s].pop_front());
+          if (err && prefix(g, want)) begin
+            truncated++;
+            return;
+          end
+          lost++;
+          continue;
+        end
+        lmg_tb_log::fail($sformatf(
+            "tile %0d port %0d vc %0d at cycle %0d: delivered %0d granules%s, expected %s: %s", tile,
+            port, vc, cyc, g.size(), err ? " with error" : "", m.describe(), first_difference(g, want)));
+      end
+      lmg_tb_log::fail($sformatf("tile %0d port %0d vc %0d at cycle %0d: unexpected message of %0d granules, first %032h",
+                                 tile, port, vc, cyc, g.size(), g.size() > 0 ? g[0] : '0));
+    endfunction
+
+    function void final_check();
+      foreach (expect_q[s]) begin
+        foreach (expect_q[s][i]) begin
+          if (expect_q[s][i].strict) begin
+            lmg_tb_log::fail($sformatf("not delivered: %s", expect_q[s][i].describe()));
+          end
+        end
+      end
+    endfunction
+
+    // Forget lossy messages that were never delivered
+    function void drop_lossy();
+      foreach (expect_q[s]) begin
+        while (expect_q[s].size() > 0 && !expect_q[s][0].strict) begin
+          void'(expect_q[s].pop_front());
+          lost++;
+        end
+      end
+    endfunction
+  endclass
+
+  // AXI4-Stream source on one s_axis port
+  class lmg_axis_source;
+    int tile;
+    int port;
+    lmg_rng rng;
+    lmg_scoreboard sb;
+    lmg_latency_probe probe;
+    lmg_accel accel;
+    lmg_msg vcq[NumVcs][$];
+    int gen_remaining;
+    logic [NumVcs-1:0] gen_vc_mask;
+    int gen_len_min;
+    int gen_len_max;
+    int gen_depth;
+    int tkeep_partial_pct;
+    int overlength_pct;
+    int cut_pct;
+    int valid_pct;
+    int gap_cycles;
+    bit enable;
+    lmg_msg cur;
+    int beat;
+    bit presenting;
+    lmg_axis_req_t beat_req;
+    longint accepted_msgs;
+    longint accepted_beats;
+    longint stall_cycles[NumVcs];
+    longint vc_wait_cycles[NumVcs];
+    logic [3:0] lengths_seen[NumVcs];
+    longint idle_until;
+    int serial;
+
+    function new(int tile_index, int port_index, longint unsigned seed);
+      tile = tile_index;
+      port = port_index;
+      rng = new(seed);
+      gen_vc_mask = '1;
+      gen_len_min = 1;
+      gen_len_max = MaxMsgGranules;
+      gen_depth = 2;
+      valid_pct = 100;
+      enable = 1'b1;
+    endfunction
+
+    function lmg_msg data_message(lmg_vc_e vc, int len);
+      lmg_msg m;
+      granule_t g;
+      m = new();
+      m.src_tile = tile;
+      m.port = port;
+      m.vc = vc;
+      g = rng.granule();
+      g[127:112] = MsgMagic;
+      g[111:104] = 8'(tile);
+      g[103:96] = 8'(port);
+      g[95:88] = 8'(vc);
+      g[87:80] = 8'(len);
+      g[79:48] = 32'(serial++);
+      m.payload.push_back(g);
+      for (int i = 1; i < len; i++) m.payload.push_back(rng.granule());
+      return m;
+    endfunction
+
+    function void queue_message(lmg_msg m);
+      vcq[int'(m.vc)].push_back(m);
+    endfunction
+
+    function int queued();
+      int n;
+      n = 0;
+      for (int v = 0; v < NumVcs; v++) n += vcq[v].size();
+      return n;
+    endfunction
+
+    function void generate_traffic();
+      while (gen_remaining > 0 && queued() < gen_depth && gen_vc_mask != '0) begin
+        lmg_msg m;
+        int v;
+        int len;
+        do v = rng.range(0, NumVcs - 1); while (!gen_vc_mask[v]);
+        len = rng.range(gen_len_min, gen_len_max);
+        if (overlength_pct > 0 && rng.chance_pct(overlength_pct)) len = rng.range(MaxMsgGranules + 1, 40);
+        m = data_message(lmg_vc_e'(v), len);
+        if (tkeep_partial_pct > 0 && rng.chance_pct(tkeep_partial_pct)) m.last_keep_bytes = rng.range(1, GranuleBytes - 1);
+        if (cut_pct > 0 && gen_remaining > 1 && m.full_beats() > 1 && rng.chance_pct(cut_pct)) begin
+          m.cut_beats = rng.range(1, m.full_beats() - 1);
+        end
+        queue_message(m);
+        gen_remaining--;
+      end
+    endfunction
+
+    function lmg_axis_req_t build_beat(lmg_msg m, int b);
+      lmg_axis_req_t r;
+      bit last;
+      r = '0;
+      r.tvalid = 1'b1;
+      last = !m.is_cut() && b == m.full_beats() - 1;
+      for (int i = 0; i < BeatGranules; i++) begin
+        int gi;
+        gi = b * BeatGranules + i;
+        if (gi < m.payload.size()) begin
+          r.tdata[GranuleBits*i+:GranuleBits] = m.payload[gi];
+          r.tkeep[GranuleBytes*i+:GranuleBytes] = '1;
+          if (last && gi == m.payload.size() - 1 && m.last_keep_bytes < GranuleBytes) begin
+            r.tkeep[GranuleBytes*i+:GranuleBytes] = 16'((1 << m.last_keep_bytes) - 1);
+          end
+        end else begin
+          r.tdata[GranuleBits*i+:GranuleBits] = rng.granule();
+        end
+      end
+      r.tlast = last;
+      r.tuser[TuserVcLsb+:2] = m.vc;
+      r.tuser[TuserStart] = b == 0 && !m.orphan;
+      return r;
+    endfunction
+
+    // Drop the message in progress, for a reset of this tile
+    function void abort();
+      cur = null;
+      presenting = 1'b0;
+    endfunction
+
+    function void flush();
+      abort();
+      for (int v = 0; v < NumVcs; v++) vcq[v].delete();
+      gen_remaining = 0;
+    endfunction
+
+    function void step(longint cyc, logic [NumVcs-1:0] vc_ready, lmg_axis_rsp_t rsp,
+                       output lmg_axis_req_t req);
+      if (accel != null && accel.enable && vcq[VcReduction].size() < accel.depth) begin
+        lmg_msg m;
+        m = accel.next_message(cyc);
+        if (m != null) queue_message(m);
+      end
+      generate_traffic();
+
+      // Complete the beat on the bus
+      if (presenting) begin
+        if (rsp.tready === 1'b1) begin
+          accepted_beats++;
+          if (beat == 0) begin
+            case (cur.payload.size())
+              1: lengths_seen[int'(cur.vc)][0] = 1'b1;
+              8: lengths_seen[int'(cur.vc)][1] = 1'b1;
+              9: lengths_seen[int'(cur.vc)][2] = 1'b1;
+              32: lengths_seen[int'(cur.vc)][3] = 1'b1;
+              default: ;
+            endcase
+            sb.accepted(cur, cyc);
+            if (probe != null) probe.note_accept(cur.payload[0], cyc);
+            accepted_msgs++;
+          end
+          beat++;
+          presenting = 1'b0;
+          if (beat == cur.beats()) begin
+            cur = null;
+            idle_until = cyc + longint'(gap_cycles);
+          end
+        end else begin
+          stall_cycles[int'(cur.vc)]++;
+        end
+      end
+
+      // Pick a message only on a VC that can take it whole
+      if (!presenting && enable && cyc >= idle_until) begin
+        if (cur == null) begin
+          int eligible[$];
+          for (int v = 0; v < NumVcs; v++) begin
+            if (vcq[v].size() > 0 && vc_ready[v] === 1'b1) eligible.push_back(v);
+            if (vcq[v].size() > 0 && vc_ready[v] !== 1'b1) vc_wait_cycles[v]++;
+          end
+          if (eligible.size() > 0) begin
+            cur = vcq[eligible[rng.range(0, eligible.size() - 1)]].pop_front();
+            beat = 0;
+          end
+        end
+        if (cur != null && rng.chance_pct(valid_pct)) begin
+          beat_req = build_beat(cur, beat);
+          presenting = 1'b1;
+        end
+      end
+      req = presenting ? beat_req : '0;
+    endfunction
+  endclass
+
+  // AXI4-Stream sink on one m_axis port
+  class lmg_axis_sink;
+    int tile;
+    int port;
+    lmg_rng rng;
+    lmg_scoreboard sb;
+    lmg_latency_probe probe;
+    int ready_pct;
+    logic [NumVcs-1:0] vc_force_low;
+    int vc_toggle_ppm;
+    int vc_slack;
+    bit quiet;
+    bit tready;
+    logic [NumVcs-1:0] vc_ready;
+    longint vc_last_high[NumVcs];
+    bit in_msg;
+    bit seen_first;
+    lmg_vc_e vc;
+    granule_q_t g;
+    longint first_cycle;
+    bit pending;
+    lmg_axis_req_t pending_req;
+    longint beats;
+    longint messages;
+
+    function new(int tile_index, int port_index, longint unsigned seed);
+      tile = tile_index;
+      port = port_index;
+      rng = new(seed);
+      ready_pct = 100;
+      vc_force_low = '0;
+      vc_slack = 4;
+      vc_ready = '1;
+    endfunction
+
+    function void reset_state();
+      in_msg = 1'b0;
+      seen_first = 1'b0;
+      pending = 1'b0;
+      g.delete();
+    endfunction
+
+    function int keep_granules(logic [BeatBytes-1:0] keep);
+      for (int k = 1; k <= BeatGranules; k++) begin
+        logic [BeatBytes-1:0] pattern;
+        pattern = '0;
+        for (int b = 0; b < k * GranuleBytes; b++) pattern[b] = 1'b1;
+        if (keep == pattern) return k;
+      end
+      return -1;
+    endfunction
+
+    function void accept(lmg_axis_req_t req, longint cyc);
+      int n;
+      beats++;
+      if (!in_msg) begin
+        if (req.tuser[TuserStart] !== 1'b1) begin
+          lmg_tb_log::fail($sformatf("tile %0d m_axis %0d: first beat without TUSER start", tile, port));
+        end
+        in_msg = 1'b1;
+        vc = lmg_vc_e'(req.tuser[TuserVcLsb+:2]);
+        g.delete();
+      end else begin
+        if (req.tuser[TuserStart] === 1'b1) begin
+          lmg_tb_log::fail($sformatf("tile %0d m_axis %0d: TUSER start inside a message", tile, port));
+        end
+        if (req.tuser[TuserVcLsb+:2] != vc) begin
+          lmg_tb_log::fail($sformatf("tile %0d m_axis %0d: VC changed inside a message", tile, port));
+        end
+      end
+      if (!req.tlast && req.tkeep != '1) begin
+        lmg_tb_log::fail($sformatf("tile %0d m_axis %0d: TKEEP %h not all ones before TLAST", tile, port, req.tkeep));
+      end
+      n = keep_granules(req.tkeep);
+      if (n < 0) lmg_tb_log::fail($sformatf("tile %0d m_axis %0d: TKEEP %h not whole granules from byte 0", tile, port, req.tkeep));
+      if (req.tuser[TuserError] && !req.tlast) begin
+        lmg_tb_log::fail($sformatf("tile %0d m_axis %0d: TUSER error before TLAST", tile, port));
+      end
+      for (int i = 0; i < n; i++) g.push_back(req.tdata[GranuleBits*i+:GranuleBits]);
+      if (g.size() > MaxMsgGranules) begin
+        lmg_tb_log::fail($sformatf("tile %0d m_axis %0d: message longer than %0d granules", tile, port, MaxMsgGranules));
+      end
+      if (req.tlast) begin
+        messages++;
+        if (probe != null) probe.note_delivery(g[0], first_cycle);
+        sb.deliver(tile, port, vc, g, req.tuser[TuserError], cyc);
+        in_msg = 1'b0;
+        seen_first = 1'b0;
+      end
+    endfunction
+
+    function void step(longint cyc, bit rst_n, lmg_axis_req_t req, output lmg_axis_rsp_t rsp,
+                       output logic [NumVcs-1:0] vcr);
+      if (!rst_n || quiet) begin
+        reset_state();
+      end else begin
+        if (pending && (req.tvalid !== 1'b1 || req != pending_req)) begin
+          lmg_tb_log::fail($sformatf("tile %0d m_axis %0d: beat withdrawn or changed before TREADY", tile, port));
+        end
+        if (req.tvalid === 1'b1) begin
+          // A message may start only while the crossbar offers its VC
+          if (!in_msg && !seen_first) begin
+            int v;
+            v = int'(req.tuser[TuserVcLsb+:2]);
+            if (cyc - vc_last_high[v] > longint'(vc_slack)) begin
+              lmg_tb_log::fail($sformatf("tile %0d m_axis %0d: message started on VC %0d, m_vc_ready low for %0d cycles",
+                                         tile, port, v, cyc - vc_last_high[v]));
+            end
+            first_cycle = cyc;
+            seen_first = 1'b1;
+          end
+          if (tready) begin
+            accept(req, cyc);
+            pending = 1'b0;
+          end else begin
+            pending = 1'b1;
+            pending_req = req;
+          end
+        end
+      end
+
+      // Record the VC offers seen at this edge, then draw the next ones
+      for (int v = 0; v < NumVcs; v++) if (vc_ready[v]) vc_last_high[v] = cyc;
+      tready = rng.chance_pct(ready_pct);
+      for (int v = 0; v < NumVcs; v++) begin
+        if (vc_force_low[v]) vc_ready[v] = 1'b0;
+        else if (vc_toggle_ppm > 0) begin
+          if (rng.chance_ppm(vc_toggle_ppm)) vc_ready[v] = !vc_ready[v];
+        end else vc_ready[v] = 1'b1;
+      end
+      rsp.tready = tready;
+      vcr = vc_ready;
+    endfunction
+  endclass
+
+  // Flit seen by a channel monitor
+  typedef struct packed {
+    longint      first_cycle;
+    longint      second_cycle;
+    lmg_header_t header;
+    logic        destroyed;
+    logic        flipped;
+  } lmg_flit_rec_t;
+
+  // (key, IV) reuse check for the security build
+  class lmg_iv_tracker;
+    longint unsigned used[string];
+    int key_generation[NumTiles][NumPorts];
+
+    function void note(int tile, int port, bit key_slot, longint unsigned ext_seq,
+                       longint unsigned body_hash);
+      string k;
+      k = $sformatf("%0d/%0d/%0d/%0d/%0d", tile, port, key_generation[tile][port], key_slot, ext_seq);
+      if (used.exists(k) && used[k] != body_hash) begin
+        lmg_tb_log::fail($sformatf("tile %0d port %0d: IV %0d under key slot %0d reused for other ciphertext",
+                                   tile, port, ext_seq, key_slot));
+      end
+      used[k] = body_hash;
+    endfunction
+  endclass
+
+  // AES-GCM reference, left for the security build
+  class lmg_sec_model;
+    function bit available();
+      return 1'b0;
+    endfunction
+  endclass
+
+  // One direction of one port between the tiles
+  class lmg_channel;
+    string name;
+    int src_tile;
+    int port;
+    lmg_rng rng;
+    int delay;
+    int skew[NumLanes];
+    bit reverse;
+    int unsigned bit_flip_ppm;
+    int unsigned burst_ppm;
+    int burst_bytes;
+    int unsigned drop_ppm;
+    int unsigned bubble_ppm;
+    int unsigned flit_error_ppm;
+    int unsigned flit_flip_ppm;
+    int max_extra;
+    int corrupt_left;
+    int destroy_left;
+    logic [LaneBits-1:0] qd[NumLanes][$];
+    bit qv[NumLanes][$];
+    int extra[NumLanes];
+    bit have_prev;
+    logic [HalfBits-1:0] prev_half;
+    longint prev_cycle;
+    bit locked;
+    bit expect_second;
+    bit cur_destroy;
+    bit cur_flip;
+    longint flits;
+    longint data_flits;
+    longint null_flits;
+    longint destroyed;
+    longint destroyed_data;
+    longint flipped;
+    longint naks;
+    longint lock_events;
+    longint bubbles;
+    bit log_enable;
+    lmg_flit_rec_t log[$];
+    lmg_latency_probe probe;
+    lmg_iv_tracker iv;
+    longint unsigned ext_epoch;
+    int last_data_seq;
+
+    function new(int tile_index, int port_index, longint unsigned seed);
+      src_tile = tile_index;
+      port = port_index;
+      name = $sformatf("%s->%s port %0d", src_tile == 0 ? "A" : "B", src_tile == 0 ? "B" : "A", port);
+      rng = new(seed);
+      delay = 16;
+      burst_bytes = 4;
+      max_extra = 8;
+    endfunction
+
+    function void reseed(longint unsigned seed);
+      rng = new(seed);
+    endfunction
+
+    function void clear_faults();
+      bit_flip_ppm = 0;
+      burst_ppm = 0;
+      drop_ppm = 0;
+      bubble_ppm = 0;
+      flit_error_ppm = 0;
+      flit_flip_ppm = 0;
+      corrupt_left = 0;
+      destroy_left = 0;
+    endfunction
+
+    // Empty the lines; call only while the link is held down
+    function void configure(int new_delay, int new_skew[NumLanes], bit new_reverse);
+      delay = new_delay < 1 ? 1 : new_delay;
+      foreach (skew[l]) skew[l] = new_skew[l];
+      reverse = new_reverse;
+      for (int l = 0; l < NumLanes; l++) begin
+        qd[l].delete();
+        qv[l].delete();
+        extra[l] = 0;
+      end
+      have_prev = 1'b0;
+      locked = 1'b0;
+    endfunction
+
+    function int max_skew();
+      int m;
+      m = 0;
+      foreach (skew[l]) if (skew[l] > m) m = skew[l];
+      return m;
+    endfunction
+
+    function void record(logic [FlitBits-1:0] flit, longint c1, longint c2);
+      lmg_header_t h;
+      lmg_flit_rec_t rec;
+      h = flit_header(flit);
+      flits++;
+      if (h.data) data_flits++;
+      else null_flits++;
+      if (cur_destroy) begin
+        destroyed++;
+        if (h.data) destroyed_data++;
+      end
+      if (cur_flip) flipped++;
+      if (h.ack_type == AckNak) naks++;
+      if (log_enable) begin
+        rec.first_cycle = c1;
+        rec.second_cycle = c2;
+        rec.header = h;
+        rec.destroyed = cur_destroy;
+        rec.flipped = cur_flip;
+        log.push_back(rec);
+      end
+      if (h.data && probe != null && probe.enable) begin
+        for (int s = 0; s < NumSlots; s++) begin
+          lmg_desc_t d;
+          d = flit_desc(flit, s);
+          if (d.valid && d.som) probe.note_flit(flit_slot(flit, s), c1, delay + extra[0]);
+        end
+      end
+      if (h.data && iv != null) begin
+        logic [FlitBits-1:0] body;
+        int diff;
+        body = flit;
+        body[HeaderBytes*8-1:0] = '0;
+        diff = int'(h.seq) - last_data_seq;
+        if (diff < -512) ext_epoch++;
+        last_data_seq = int'(h.seq);
+        iv.note(src_tile, port, h.key_slot, (ext_epoch << SeqBits) | longint'(h.seq), lmg_ref_crc64(body, CrcOffset));
+      end
+      cur_destroy = 1'b0;
+      cur_flip = 1'b0;
+    endfunction
+
+    // Find flit phase from the CRC and damage chosen flits in their first half
+    function void monitor(longint cyc, logic [NumLanes-1:0][LaneBits-1:0] in_data,
+                          logic [NumLanes-1:0] in_valid,
+                          inout logic [NumLanes-1:0][LaneBits-1:0] d);
+      logic [HalfBits-1:0] half;
+      if (in_valid !== '1) return;
+      half = in_data;
+      if (have_prev && (!locked || expect_second)) begin
+        if (lmg_ref_flit_ok({half, prev_half}) != 0) begin
+          if (!locked) lock_events++;
+          locked = 1'b1;
+          record({half, prev_half}, prev_cycle, cyc);
+        end else begin
+          locked = 1'b0;
+          cur_destroy = 1'b0;
+          cur_flip = 1'b0;
+        end
+        expect_second = 1'b0;
+      end else if (locked) begin
+        expect_second = 1'b1;
+        cur_destroy = destroy_left > 0 || rng.chance_ppm(flit_error_ppm);
+        if (destroy_left > 0) destroy_left--;
+        if (cur_destroy) begin
+          // Hit all four codewords four times, beyond what RS(64,62) corrects
+          for (int b = 0; b < 16; b++) d[1][8*b+:8] ^= 8'(rng.range(1, 255));
+        end else if (rng.chance_ppm(flit_flip_ppm)) begin
+          int lane;
+          int bit_index;
+          lane = rng.range(0, NumLanes - 1);
+          bit_index = rng.range(0, LaneBits - 1);
+          d[lane][bit_index] = !d[lane][bit_index];
+          cur_flip = 1'b1;
+        end
+      end
+      prev_half = half;
+      prev_cycle = cyc;
+      have_prev = 1'b1;
+    endfunction
+
+    function void step(longint cyc, logic [NumLanes-1:0][LaneBits-1:0] in_data,
+                       logic [NumLanes-1:0] in_valid,
+                       output logic [NumLanes-1:0][LaneBits-1:0] out_data,
+                       output logic [NumLanes-1:0] out_valid);
+      logic [NumLanes-1:0][LaneBits-1:0] d;
+      logic [NumLanes-1:0] v;
+      logic [NumLanes-1:0][LaneBits-1:0] line_data;
+      logic [NumLanes-1:0] line_valid;
+      bit bubble;
+      d = in_data;
+      v = in_valid;
+      monitor(cyc, in_data, in_valid, d);
+
+      // Damage lane words
+      for (int l = 0; l < NumLanes; l++) begin
+        if (v[l] !== 1'b1) continue;
+        if (corrupt_left > 0) d[l] = {rng.next(), rng.next(), rng.next(), rng.next()};
+        if (rng.chance_ppm(bit_flip_ppm)) begin
+          int bit_index;
+          bit_index = rng.range(0, LaneBits - 1);
+          d[l][bit_index] = !d[l][bit_index];
+        end
+        if (rng.chance_ppm(burst_ppm)) begin
+          int start;
+          start = rng.range(0, LaneBits / 8 - burst_bytes);
+          for (int b = 0; b < burst_bytes; b++) d[l][8*(start+b)+:8] ^= 8'(rng.range(1, 255));
+        end
+        if (rng.chance_ppm(drop_ppm)) v[l] = 1'b0;
+      end
+      if (corrupt_left > 0) corrupt_left--;
+
+      // Delay each lane by d plus its skew, with bubbles on all lanes at once
+      bubble = 1'b0;
+      if (bubble_ppm > 0 && rng.chance_ppm(bubble_ppm)) begin
+        bubble = 1'b1;
+        foreach (extra[l]) if (extra[l] >= max_extra) bubble = 1'b0;
+      end
+      if (bubble) bubbles++;
+      for (int l = 0; l < NumLanes; l++) begin
+        qd[l].push_back(d[l]);
+        qv[l].push_back(v[l] === 1'b1);
+        if (bubble) extra[l]++;
+        line_data[l] = '0;
+        line_valid[l] = 1'b0;
+        if (qd[l].size() > delay - 1 + skew[l] + extra[l]) begin
+          line_data[l] = qd[l].pop_front();
+          line_valid[l] = qv[l].pop_front();
+          // Let an idle word absorb an earlier bubble
+          if (!line_valid[l] && extra[l] > 0 && qd[l].size() > 0) begin
+            extra[l]--;
+            line_data[l] = qd[l].pop_front();
+            line_valid[l] = qv[l].pop_front();
+          end
+        end
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        out_data[l] = line_data[reverse ? NumLanes - 1 - l : l];
+        out_valid[l] = line_valid[reverse ? NumLanes - 1 - l : l];
+      end
+    endfunction
+  endclass
+
+  // APB4 master, one per tile
+  class lmg_apb_agent;
+    virtual lmg_apb_if vif;
+    int tile;
+    int timeout_cycles;
+    longint completed;
+    bit trace;
+
+    function new(virtual lmg_apb_if apb_vif, int tile_index);
+      vif = apb_vif;
+      tile = tile_index;
+      timeout_cycles = 2000;
+      trace = $test$plusargs("apb_trace");
+    endfunction
+
+    // Setup phase at the next edge, or at this one when no_wait is set
+    task automatic access(bit is_write, logic [15:0] addr, logic [31:0] wdata, bit no_wait,
+                          output logic [31:0] rdata, output bit slverr);
+      lmg_apb_req_t r;
+      int waited;
+      if (!no_wait) @(posedge vif.pclk);
+      r = '0;
+      r.psel = 1'b1;
+      r.pwrite = is_write;
+      r.paddr = addr;
+      r.pwdata = wdata;
+      r.pstrb = is_write ? 4'hF : 4'h0;
+      vif.req <= r;
+      @(posedge vif.pclk);
+      r.penable = 1'b1;
+      vif.req <= r;
+      waited = 0;
+      forever begin
+        @(posedge vif.pclk);
+        if (trace) begin
+          lmg_tb_log::info($sformatf("tile %0d APB psel %0d penable %0d pwrite %0d paddr %04h pready %0d pslverr %0d prdata %08h",
+                                     tile, vif.req.psel, vif.req.penable, vif.req.pwrite, vif.req.paddr,
+                                     vif.rsp.pready, vif.rsp.pslverr, vif.rsp.prdata));
+        end
+        if (vif.rsp.pready === 1'b1) break;
+        waited++;
+        if (waited > timeout_cycles) begin
+          lmg_tb_log::fail($sformatf("tile %s APB %s 0x%04h: no PREADY in %0d PCLK cycles",
+                                     tile == 0 ? "A" : "B", is_write ? "write" : "read", addr, timeout_cycles));
+        end
+      end
+      rdata = vif.rsp.prdata;
+      slverr = vif.rsp.pslverr === 1'b1;
+      vif.req <= '0;
+      completed++;
+    endtask
+
+    task automatic write(logic [15:0] addr, logic [31:0] data);
+      logic [31:0] rdata;
+      bit slverr;
+      access(1'b1, addr, data, 1'b0, rdata, slverr);
+      if (slverr) lmg_tb_log::fail($sformatf("tile %s APB write 0x%04h: PSLVERR", tile == 0 ? "A" : "B", addr));
+    endtask
+
+    task automatic read(logic [15:0] addr, output logic [31:0] data);
+      bit slverr;
+      access(1'b0, addr, '0, 1'b0, data, slverr);
+      if (slverr) lmg_tb_log::fail($sformatf("tile %s APB read 0x%04h: PSLVERR", tile == 0 ? "A" : "B", addr));
+    endtask
+
+    task automatic expect_error(bit is_write, logic [15:0] addr);
+      logic [31:0] rdata;
+      bit slverr;
+      access(is_write, addr, '0, 1'b0, rdata, slverr);
+      if (!slverr) begin
+        lmg_tb_log::fail($sformatf("tile %s APB %s 0x%04h: PSLVERR expected", tile == 0 ? "A" : "B",
+                                   is_write ? "write" : "read", addr));
+      end
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,1620 @@
+// Lamongan-LL two-tile testbench
+
+`timescale 1ps / 1ps
+
+`ifndef LMG_TB_CFG
+`define LMG_TB_CFG LmgCfgDefault
+`endif
+
+module tb_top;
+  import lmg_pkg::*;
+  import lmg_tb_pkg::*;
+
+  localparam lmg_cfg_t TbCfg = `LMG_TB_CFG;
+  localparam int TileA = 0;
+  localparam int TileB = 1;
+  localparam time ClkHalf = 1040ps;
+  localparam time PclkHalf = 3571ps;
+
+  // Register map
+  localparam int RegId = 'h000;
+  localparam int RegBuild = 'h004;
+  localparam int RegIrqSummary = 'h008;
+  localparam int RegScratch = 'h00C;
+  localparam int PortBase = 'h1000;
+  localparam int PortStride = 'h400;
+  localparam int RegPortCtrl = 'h000;
+  localparam int RegVcWeight = 'h004;
+  localparam int RegReplay = 'h008;
+  localparam int RegHeartbeat = 'h00C;
+  localparam int RegErrorWindow = 'h010;
+  localparam int RegLockLoss = 'h014;
+  localparam int RegStatus = 'h020;
+  localparam int RegSeq = 'h024;
+  localparam int RegIrqStatus = 'h030;
+  localparam int RegIrqEnable = 'h034;
+  localparam int RegCounterClear = 'h038;
+  localparam int RegCounter0 = 'h040;
+  localparam int RedBase = 'h4000;
+  localparam int RegRedCtrl = 'h000;
+  localparam int RegRedPortMask = 'h004;
+  localparam int RegRedInject = 'h008;
+  localparam int RegRedDiscards = 'h010;
+  localparam int RegRedChecksums = 'h014;
+  localparam int RegRedResidues = 'h018;
+  localparam int RegRedPoisoned = 'h01C;
+  localparam int RegRedResults = 'h020;
+  localparam int RegRedCtx = 'h2000;
+  localparam int CtxStride = 'h20;
+  localparam int SecBase = 'h8000;
+  localparam logic [31:0] IdValue = 32'h4C4D_474C;
+  localparam logic [31:0] CtrlEnable = 32'h1;
+  localparam logic [31:0] CtrlEngine = 32'h4;
+  localparam logic [31:0] CtrlRetrain = 32'h8;
+
+  // Clocks, resets and tile ports
+  logic clk;
+  logic pclk;
+  logic [NumTiles-1:0] rst_n;
+  logic [NumTiles-1:0] presetn;
+  logic [NumPorts-1:0][NumLanes-1:0][LaneBits-1:0] tx_lane_data[NumTiles];
+  logic [NumPorts-1:0][NumLanes-1:0] tx_lane_valid[NumTiles];
+  logic [NumPorts-1:0][NumLanes-1:0][LaneBits-1:0] rx_lane_data[NumTiles];
+  logic [NumPorts-1:0][NumLanes-1:0] rx_lane_valid[NumTiles];
+  lmg_axis_req_t [NumPorts-1:0] s_axis_req[NumTiles];
+  lmg_axis_rsp_t [NumPorts-1:0] s_axis_rsp[NumTiles];
+  logic [NumPorts-1:0][NumVcs-1:0] s_vc_ready[NumTiles];
+  lmg_axis_req_t [NumPorts-1:0] m_axis_req[NumTiles];
+  lmg_axis_rsp_t [NumPorts-1:0] m_axis_rsp[NumTiles];
+  logic [NumPorts-1:0][NumVcs-1:0] m_vc_ready[NumTiles];
+  logic irq[NumTiles];
+
+  lmg_apb_if apb_a (.pclk(pclk));
+  lmg_apb_if apb_b (.pclk(pclk));
+
+  lmg_tile #(
+    .Cfg(TbCfg)
+  ) u_tile_a (
+    .clk(clk),
+    .rst_n(rst_n[TileA]),
+    .pclk(pclk),
+    .presetn(presetn[TileA]),
+    .rx_lane_data(rx_lane_data[TileA]),
+    .rx_lane_valid(rx_lane_valid[TileA]),
+    .tx_lane_data(tx_lane_data[TileA]),
+    .tx_lane_valid(tx_lane_valid[TileA]),
+    .s_axis_req(s_axis_req[TileA]),
+    .s_axis_rsp(s_axis_rsp[TileA]),
+    .s_vc_ready(s_vc_ready[TileA]),
+    .m_axis_req(m_axis_req[TileA]),
+    .m_axis_rsp(m_axis_rsp[TileA]),
+    .m_vc_ready(m_vc_ready[TileA]),
+    .apb_req(apb_a.req),
+    .apb_rsp(apb_a.rsp),
+    .irq(irq[TileA])
+  );
+
+  lmg_tile #(
+    .Cfg(TbCfg)
+  ) u_tile_b (
+    .clk(clk),
+    .rst_n(rst_n[TileB]),
+    .pclk(pclk),
+    .presetn(presetn[TileB]),
+    .rx_lane_data(rx_lane_data[TileB]),
+    .rx_lane_valid(rx_lane_valid[TileB]),
+    .tx_lane_data(tx_lane_data[TileB]),
+    .tx_lane_valid(tx_lane_valid[TileB]),
+    .s_axis_req(s_axis_req[TileB]),
+    .s_axis_rsp(s_axis_rsp[TileB]),
+    .s_vc_ready(s_vc_ready[TileB]),
+    .m_axis_req(m_axis_req[TileB]),
+    .m_axis_rsp(m_axis_rsp[TileB]),
+    .m_vc_ready(m_vc_ready[TileB]),
+    .apb_req(apb_b.req),
+    .apb_rsp(apb_b.rsp),
+    .irq(irq[TileB])
+  );
+
+  // Testbench components
+  lmg_axis_source src[NumTiles][NumPorts];
+  lmg_axis_sink snk[NumTiles][NumPorts];
+  lmg_channel chan[NumTiles][NumPorts];
+  lmg_accel accel[NumPorts];
+  lmg_apb_agent apb[NumTiles];
+  lmg_scoreboard sb;
+  lmg_red_model red;
+  lmg_latency_probe probe;
+  lmg_iv_tracker iv;
+  lmg_rng test_rng;
+  bit tb_ready;
+  longint cycle;
+  longint seed;
+  string test_name;
+  longint max_cycles;
+  longint stall_limit;
+  longint last_progress;
+  longint last_progress_cycle;
+  longint mid_stalls;
+  bit test_done;
+  int reset_cycles[NumTiles];
+  localparam lmg_counter_e CntIdle[5] = '{CntNakSent, CntNakReceived, CntReplay, CntTimerExpiry, CntGoBackN};
+
+  // Clocks
+  initial begin
+    clk = 1'b0;
+    forever #(ClkHalf) clk = !clk;
+  end
+
+  initial begin
+    pclk = 1'b0;
+    #(1333ps);
+    forever #(PclkHalf) pclk = !pclk;
+  end
+
+  // Per-cycle agents, channels and reset-time checks
+  /* verilator lint_off BLKSEQ */  // testbench state shared with the test tasks
+  always @(posedge clk) begin : cycle_step
+    lmg_axis_req_t sreq;
+    lmg_axis_rsp_t mrsp;
+    logic [NumVcs-1:0] mvr;
+    logic [NumLanes-1:0][LaneBits-1:0] lane_data;
+    logic [NumLanes-1:0] lane_valid;
+    if (tb_ready) begin
+      cycle++;
+      for (int t = 0; t < NumTiles; t++) begin
+        reset_cycles[t] = rst_n[t] !== 1'b1 ? reset_cycles[t] + 1 : 0;
+      end
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          // Flops that start in random state see the reset only from the first edge on
+          if (reset_cycles[t] > 1) begin
+            if (s_axis_rsp[t][p].tready === 1'b1) begin
+              lmg_tb_log::fail($sformatf("tile %0d s_axis %0d: TREADY high in core reset", t, p));
+            end
+            if (m_axis_req[t][p].tvalid === 1'b1) begin
+              lmg_tb_log::fail($sformatf("tile %0d m_axis %0d: TVALID high in core reset", t, p));
+            end
+            if (s_vc_ready[t][p] !== '0) begin
+              lmg_tb_log::fail($sformatf("tile %0d s_vc_ready %0d: high in core reset", t, p));
+            end
+          end
+          src[t][p].step(cycle, s_vc_ready[t][p], s_axis_rsp[t][p], sreq);
+          s_axis_req[t][p] <= sreq;
+          snk[t][p].step(cycle, rst_n[t] === 1'b1, m_axis_req[t][p], mrsp, mvr);
+          m_axis_rsp[t][p] <= mrsp;
+          m_vc_ready[t][p] <= mvr;
+          chan[t][p].step(cycle, tx_lane_data[t][p], tx_lane_valid[t][p], lane_data, lane_valid);
+          rx_lane_data[1-t][p] <= lane_data;
+          rx_lane_valid[1-t][p] <= lane_valid;
+        end
+      end
+
+      // Watchdog: progress while work is outstanding, and the run budget
+      if (cycle % 64 == 0) begin
+        longint progress;
+        progress = sb.progress + red.results_checked + apb[0].completed + apb[1].completed;
+        if (progress != last_progress || !busy()) begin
+          last_progress = progress;
+          last_progress_cycle = cycle;
+        end else if (cycle - last_progress_cycle > stall_limit) begin
+          report_outstanding();
+          lmg_tb_log::fail($sformatf("watchdog: no progress for %0d cycles", cycle - last_progress_cycle));
+        end
+      end
+      if (cycle > max_cycles) lmg_tb_log::fail($sformatf("watchdog: cycle budget of %0d exceeded", max_cycles));
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Helpers
+  function automatic int port_reg(int p, int offset);
+    return PortBase + PortStride * p + offset;
+  endfunction
+
+  function automatic int ctx_reg(int c, int offset);
+    return RedBase + RegRedCtx + CtxStride * c + offset;
+  endfunction
+
+  function automatic string tile_name(int t);
+    return t == TileA ? "A" : "B";
+  endfunction
+
+  function automatic bit sources_idle();
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (src[t][p].gen_remaining > 0 || src[t][p].queued() > 0 || src[t][p].cur != null) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit busy();
+    if (!sources_idle()) return 1'b1;
+    if (sb.outstanding() > 0) return 1'b1;
+    if (sb.red_active && red.outstanding() > 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic void report_outstanding();
+    for (int s = 0; s < NumStreams; s++) begin
+      if (sb.expect_q[s].size() > 0) begin
+        $display("  outstanding to tile %s port %0d vc %0d: %0d messages, first %s",
+                 tile_name(s / (NumPorts * NumVcs)), (s / NumVcs) % NumPorts, s % NumVcs,
+                 sb.expect_q[s].size(), sb.expect_q[s][0].describe());
+      end
+    end
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (src[t][p].queued() > 0 || src[t][p].cur != null || src[t][p].gen_remaining > 0) begin
+          $display("  source %s port %0d: %0d queued, %0d to generate, %0s, s_vc_ready %b",
+                   tile_name(t), p, src[t][p].queued(), src[t][p].gen_remaining,
+                   src[t][p].cur != null ? "mid-message" : "idle", s_vc_ready[t][p]);
+        end
+      end
+    end
+    if (sb.red_active) $display("  reduction results outstanding: %0d", red.outstanding());
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic reg_write(int t, int addr, logic [31:0] data);
+    apb[t].write(16'(addr), data);
+  endtask
+
+  task automatic reg_read(int t, int addr, output logic [31:0] data);
+    apb[t].read(16'(addr), data);
+  endtask
+
+  task automatic reg_expect(int t, int addr, logic [31:0] want, logic [31:0] mask = '1);
+    logic [31:0] got;
+    reg_read(t, addr, got);
+    if ((got & mask) !== (want & mask)) begin
+      lmg_tb_log::fail($sformatf("tile %s register 0x%04h: read %08h expected %08h (mask %08h)",
+                                 tile_name(t), addr, got, want, mask));
+    end
+  endtask
+
+  task automatic read_counter(int t, int p, lmg_counter_e c, output logic [31:0] value);
+    reg_read(t, port_reg(p, RegCounter0 + 4 * int'(c)), value);
+  endtask
+
+  task automatic sum_counter(int t, lmg_counter_e c, output longint total);
+    logic [31:0] value;
+    total = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      read_counter(t, p, c, value);
+      total += longint'(value);
+    end
+  endtask
+
+  task automatic print_counters(int t, int p);
+    logic [31:0] value;
+    string line;
+    line = $sformatf("counters %s port %0d:", tile_name(t), p);
+    for (int i = 0; i < NumPortEvents; i++) begin
+      read_counter(t, p, lmg_counter_e'(i), value);
+      if (value != 0) line = {line, $sformatf(" %s=%0d", lmg_counter_e'(i), value)};
+    end
+    lmg_tb_log::info(line);
+  endtask
+
+  // Reset both domains of both tiles, with the channels configured while the links are down
+  task automatic reset_all();
+    rst_n <= '0;
+    presetn <= '0;
+    wait_cycles(20);
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        src[t][p].flush();
+        snk[t][p].reset_state();
+      end
+    end
+    @(posedge pclk);
+    presetn <= '1;
+    @(posedge clk);
+    rst_n <= '1;
+    repeat (16) @(posedge pclk);
+  endtask
+
+  // Hold the sinks of a tile quiet across its core reset, like a crossbar that drops its
+  // unfinished message
+  task automatic quiet_sinks(int t, bit quiet);
+    for (int p = 0; p < NumPorts; p++) snk[t][p].quiet = quiet;
+  endtask
+
+  task automatic set_channels(int delay, int max_skew, bit reverse_some);
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        int skew[NumLanes];
+        foreach (skew[l]) skew[l] = max_skew > 0 ? int'(test_rng.range(0, max_skew)) : 0;
+        chan[t][p].configure(delay, skew, reverse_some && (p % 2 == 1));
+        chan[t][p].clear_faults();
+      end
+    end
+  endtask
+
+  task automatic wait_links(logic [NumPorts-1:0] ports, int timeout);
+    longint start;
+    logic [31:0] status;
+    bit up;
+    start = cycle;
+    forever begin
+      string states;
+      up = 1'b1;
+      states = "";
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (!ports[p]) continue;
+          reg_read(t, port_reg(p, RegStatus), status);
+          states = {states, $sformatf(" %s%0d=%0d", tile_name(t), p, status[2:0])};
+          if (status[2:0] != 3'(LinkActive)) up = 1'b0;
+        end
+      end
+      if (up) break;
+      if (cycle - start > longint'(timeout)) lmg_tb_log::fail($sformatf("links not active after %0d cycles:%s", timeout, states));
+      wait_cycles(200);
+    end
+    lmg_tb_log::info($sformatf("links active on ports %b after %0d cycles", ports, cycle - start));
+  endtask
+
+  task automatic sec_load_keys();
+    lmg_tb_log::fail("security build: key registers of the security window are not specified and the AES-GCM reference is not built");
+  endtask
+
+  // Reset, set port modes and wait for every link
+  task automatic bring_up(bit red_topology, logic [NumPorts-1:0] ports = '1, int timeout = 40000);
+    logic [31:0] build;
+    reset_all();
+    reg_expect(TileA, RegId, IdValue);
+    reg_expect(TileB, RegId, IdValue);
+    if (red_topology) begin
+      reg_read(TileB, RegBuild, build);
+      if (!build[0]) lmg_tb_log::fail("reduction engine not in this build (BUILD bit 0 is 0)");
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!ports[p]) begin
+        reg_write(TileA, port_reg(p, RegPortCtrl), '0);
+        reg_write(TileB, port_reg(p, RegPortCtrl), '0);
+      end else if (red_topology) begin
+        reg_write(TileB, port_reg(p, RegPortCtrl), CtrlEngine);
+        reg_write(TileB, port_reg(p, RegPortCtrl), CtrlEngine | CtrlEnable);
+      end
+    end
+    if (TbCfg.EnableSec) sec_load_keys();
+    wait_links(ports, timeout);
+    if (red_topology) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (ports[p]) reg_expect(TileA, port_reg(p, RegStatus), 32'h20, 32'h20);
+      end
+    end
+  endtask
+
+  task automatic configure_traffic(int t, int p, int messages, logic [NumVcs-1:0] vcs, int len_min,
+                                   int len_max);
+    src[t][p].gen_vc_mask = vcs;
+    src[t][p].gen_len_min = len_min;
+    src[t][p].gen_len_max = len_max;
+    src[t][p].gen_remaining = messages;
+  endtask
+
+  task automatic traffic_all(int messages, logic [NumVcs-1:0] vcs, int len_min = 1, int len_max = 32);
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) configure_traffic(t, p, messages, vcs, len_min, len_max);
+  endtask
+
+  task automatic wait_drain(int timeout);
+    longint start;
+    start = cycle;
+    while (busy()) begin
+      if (cycle - start > longint'(timeout)) begin
+        report_outstanding();
+        lmg_tb_log::fail($sformatf("traffic did not drain within %0d cycles", timeout));
+      end
+      wait_cycles(64);
+    end
+    lmg_tb_log::info($sformatf("drained: %0d messages delivered, %0d lost, %0d truncated, %0d results",
+                               sb.delivered, sb.lost, sb.truncated, red.results_checked));
+  endtask
+
+  task automatic finish_test();
+    sb.final_check();
+    test_done = 1'b1;
+    $display("PASS %s", test_name);
+    $finish;
+  endtask
+
+  task automatic all_faults(int unsigned flit_error_ppm, int unsigned flit_flip_ppm = 0);
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        chan[t][p].flit_error_ppm = flit_error_ppm;
+        chan[t][p].flit_flip_ppm = flit_flip_ppm;
+      end
+    end
+  endtask
+
+  task automatic clear_all_faults();
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) chan[t][p].clear_faults();
+  endtask
+
+  // Reduction set-up: contexts with distinct rank ports and disjoint slot ranges
+  task automatic red_contexts(int count, int ranks_min, int ranks_max, int slots, int chunks,
+                              int fixed_fmt, int fixed_op, logic [NumPorts-1:0] ports,
+                              ref lmg_red_ctx_cfg list[$]);
+    int next_base[NumPorts];
+    foreach (next_base[p]) next_base[p] = 0;
+    for (int c = 0; c < count; c++) begin
+      lmg_red_ctx_cfg cfg;
+      int avail[$];
+      cfg = new();
+      cfg.id = c;
+      cfg.fmt = lmg_fmt_e'(fixed_fmt >= 0 ? fixed_fmt : test_rng.range(0, 2));
+      cfg.op = lmg_op_e'(fixed_op >= 0 ? fixed_op : test_rng.range(0, 2));
+      for (int p = 0; p < NumPorts; p++) if (ports[p]) avail.push_back(p);
+      cfg.ranks = test_rng.range(ranks_min, ranks_max > avail.size() ? avail.size() : ranks_max);
+      for (int r = 0; r < cfg.ranks; r++) begin
+        int pick;
+        pick = test_rng.range(0, avail.size() - 1);
+        cfg.rank_port[r] = avail[pick];
+        avail.delete(pick);
+      end
+      for (int r = cfg.ranks; r < MaxRanks; r++) cfg.rank_port[r] = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        cfg.slot_count[p] = cfg.rank_on_port(p) >= 0 ? slots : 0;
+        cfg.slot_base[p] = next_base[p];
+        next_base[p] += cfg.slot_count[p];
+        if (next_base[p] > StagingSlotsMax) lmg_tb_log::fail("test set-up: staging slots over-subscribed");
+      end
+      cfg.chunks = chunks;
+      list.push_back(cfg);
+    end
+  endtask
+
+  task automatic red_program(lmg_red_ctx_cfg list[$], logic [NumPorts-1:0] mask, longint rank0_delay = 0);
+    reg_write(TileB, RedBase + RegRedPortMask, 32'(mask));
+    red.port_mask = mask;
+    foreach (list[i]) begin
+      lmg_red_ctx_cfg cfg;
+      cfg = list[i];
+      reg_write(TileB, ctx_reg(cfg.id, 'h00), cfg.cfg_word(1'b0));
+      for (int p = 0; p < NumPorts; p++) begin
+        reg_write(TileB, ctx_reg(cfg.id, 'h04 + 4 * p), {7'd0, 9'(cfg.slot_count[p]), 8'd0, 8'(cfg.slot_base[p])});
+      end
+      reg_write(TileB, ctx_reg(cfg.id, 'h00), cfg.cfg_word(1'b1));
+      if (!red.ctx.exists(cfg.id)) red.add_context(cfg, test_rng);
+    end
+    reg_write(TileB, RedBase + RegRedCtrl, 32'h1);
+    sb.red_active = 1'b1;
+    foreach (list[i]) begin
+      for (int r = 0; r < list[i].ranks; r++) begin
+        int p;
+        p = list[i].rank_port[r];
+        accel[p].add(list[i].id, r, list[i].slot_count[p], r == 0 ? cycle + rank0_delay : 0);
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) accel[p].enable = 1'b1;
+    lmg_tb_log::info($sformatf("reduction: %0d contexts programmed, port mask %b", list.size(), mask));
+  endtask
+
+  task automatic red_bring_up(logic [NumPorts-1:0] ports = '1);
+    bring_up(1'b1, ports);
+    for (int p = 0; p < NumPorts; p++) begin
+      accel[p].clear();
+      src[TileA][p].accel = accel[p];
+      sb.accel[p] = accel[p];
+    end
+  endtask
+
+  task automatic red_check_counters(longint want_results, int want_discards = 0);
+    logic [31:0] value;
+    reg_read(TileB, RedBase + RegRedResults, value);
+    if (value != 32'(want_results)) lmg_tb_log::fail($sformatf("RESULTS counter %0d, expected %0d", value, want_results));
+    reg_expect(TileB, RedBase + RegRedPoisoned, 0);
+    reg_expect(TileB, RedBase + RegRedDiscards, 32'(want_discards));
+    reg_expect(TileB, RedBase + RegRedChecksums, 0);
+  endtask
+
+  function automatic longint total_chunks(lmg_red_ctx_cfg list[$]);
+    longint n;
+    n = 0;
+    foreach (list[i]) n += longint'(list[i].chunks);
+    return n;
+  endfunction
+
+  //--------------------------------------------------------------------------------------------
+  // Tests
+  //--------------------------------------------------------------------------------------------
+
+  task automatic test_ref_selfcheck();
+    string path;
+    int fd;
+    string line;
+    int reductions;
+    int crcs;
+    if (!$value$plusargs("vectors=%s", path)) lmg_tb_log::fail("ref_selfcheck: +vectors=FILE missing");
+    fd = $fopen(path, "r");
+    if (fd == 0) lmg_tb_log::fail($sformatf("ref_selfcheck: cannot open %s", path));
+    reductions = 0;
+    crcs = 0;
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() < 2) continue;
+      if (line.getc(0) == "R") begin
+        int fmt;
+        int op;
+        int ranks;
+        logic [31:0] w[5];
+        block_t operand[MaxRanks];
+        block_t got;
+        if ($sscanf(line, "R %d %d %d %h %h %h %h %h", fmt, op, ranks, w[0], w[1], w[2], w[3], w[4]) != 8) begin
+          lmg_tb_log::fail($sformatf("ref_selfcheck: bad line %s", line));
+        end
+        for (int r = 0; r < MaxRanks; r++) begin
+          operand[r] = '0;
+          operand[r][31:0] = w[r];
+        end
+        got = red.fold(lmg_fmt_e'(fmt), lmg_op_e'(op), ranks, operand);
+        if (got[31:0] !== w[4]) begin
+          lmg_tb_log::fail($sformatf("ref_selfcheck: fmt %0d op %0d ranks %0d %08h %08h %08h %08h: model %08h vector %08h",
+                                     fmt, op, ranks, w[0], w[1], w[2], w[3], got[31:0], w[4]));
+        end
+        reductions++;
+      end else if (line.getc(0) == "C") begin
+        logic [FlitBits-1:0] flit;
+        int good;
+        if ($sscanf(line, "C %h %d", flit, good) != 2) lmg_tb_log::fail($sformatf("ref_selfcheck: bad line %s", line));
+        if ((lmg_ref_flit_ok(flit) != 0) != (good != 0)) begin
+          lmg_tb_log::fail($sformatf("ref_selfcheck: CRC vector %0d judged %0d, expected %0d", crcs, lmg_ref_flit_ok(flit), good));
+        end
+        crcs++;
+      end else begin
+        lmg_tb_log::fail($sformatf("ref_selfcheck: unparsed line %s", line));
+      end
+    end
+    $fclose(fd);
+    if (reductions < 1000 || crcs < 16) lmg_tb_log::fail($sformatf("ref_selfcheck: only %0d reduction and %0d CRC vectors", reductions, crcs));
+    lmg_tb_log::info($sformatf("ref_selfcheck: %0d reduction vectors and %0d CRC vectors match", reductions, crcs));
+    test_done = 1'b1;
+    $display("PASS %s", test_name);
+    $finish;
+  endtask
+
+  task automatic test_smoke();
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int v = 0; v < NumVcs; v++) src[t][p].queue_message(src[t][p].data_message(lmg_vc_e'(v), int'(test_rng.range(1, 32))));
+      end
+    end
+    wait_drain(20000);
+    finish_test();
+  endtask
+
+  task automatic test_random_traffic();
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        src[t][p].valid_pct = 80;
+        snk[t][p].ready_pct = 70;
+        snk[t][p].vc_toggle_ppm = 20000;
+      end
+    end
+    traffic_all(150, '1);
+    wait_drain(200000);
+
+    // Lengths 1, 8, 9 and 32 on every VC, over all sources
+    for (int v = 0; v < NumVcs; v++) begin
+      logic [3:0] seen;
+      seen = '0;
+      for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) seen |= src[t][p].lengths_seen[v];
+      if (seen != 4'hF) lmg_tb_log::fail($sformatf("random_traffic: cover lengths 1/8/9/32 on VC %0d hit %b", v, seen));
+    end
+    finish_test();
+  endtask
+
+  task automatic test_vc_stall();
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    for (int stalled = 0; stalled < NumVcs; stalled++) begin
+      longint start;
+      lmg_tb_log::info($sformatf("vc_stall: holding m_vc_ready[%0d] low at tile B", stalled));
+      for (int p = 0; p < NumPorts; p++) begin
+        snk[TileB][p].vc_force_low = 4'(1 << stalled);
+        // Enough on the stalled VC to use up its credit, plus traffic on the others
+        configure_traffic(TileA, p, 180, '1, 24, 32);
+      end
+      start = cycle;
+      forever begin
+        int others;
+        others = 0;
+        for (int p = 0; p < NumPorts; p++) begin
+          for (int v = 0; v < NumVcs; v++) if (v != stalled) others += sb.expect_q[sb.stream(TileB, p, v)].size();
+          for (int v = 0; v < NumVcs; v++) if (v != stalled) others += src[TileA][p].vcq[v].size();
+          others += src[TileA][p].gen_remaining > 0 && src[TileA][p].vcq[stalled].size() == 0 ? 1 : 0;
+        end
+        if (others == 0) break;
+        if (cycle - start > 100000) begin
+          report_outstanding();
+          lmg_tb_log::fail($sformatf("vc_stall: other VCs blocked while VC %0d is stalled", stalled));
+        end
+        wait_cycles(64);
+      end
+      lmg_tb_log::info($sformatf("vc_stall: other VCs drained with VC %0d stalled after %0d cycles", stalled, cycle - start));
+      for (int p = 0; p < NumPorts; p++) snk[TileB][p].vc_force_low = '0;
+      wait_drain(100000);
+      begin
+        longint waits;
+        waits = 0;
+        for (int p = 0; p < NumPorts; p++) waits += src[TileA][p].vc_wait_cycles[stalled];
+        lmg_tb_log::info($sformatf("vc_stall: sources waited %0d cycles on s_vc_ready[%0d] low", waits, stalled));
+        if (waits == 0) lmg_tb_log::fail($sformatf("vc_stall: stalled VC %0d never ran out of credit", stalled));
+        for (int p = 0; p < NumPorts; p++) src[TileA][p].vc_wait_cycles[stalled] = 0;
+      end
+    end
+    finish_test();
+  endtask
+
+  task automatic test_skew_bubbles();
+    logic [31:0] status;
+    set_channels(16, 8, 1'b1);
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) chan[t][p].bubble_ppm = 5000;
+    bring_up(1'b0);
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        reg_read(t, port_reg(p, RegStatus), status);
+        lmg_tb_log::info($sformatf("tile %s port %0d: reversed %0d skew %h, applied reverse %0d skew %0d %0d %0d %0d",
+                                   tile_name(t), p, status[3], status[31:16], chan[1-t][p].reverse,
+                                   chan[1-t][p].skew[0], chan[1-t][p].skew[1], chan[1-t][p].skew[2], chan[1-t][p].skew[3]));
+        if (status[3] != chan[1-t][p].reverse) lmg_tb_log::fail($sformatf("tile %s port %0d: STATUS lanes reversed %0d, applied %0d", tile_name(t), p, status[3], chan[1-t][p].reverse));
+      end
+    end
+    traffic_all(60, '1);
+    wait_drain(100000);
+    lmg_tb_log::info($sformatf("skew_bubbles: %0d bubbles inserted on A->B port 0", chan[TileA][0].bubbles));
+    finish_test();
+  endtask
+
+  task automatic test_latency();
+    int tx_max;
+    int rx_max;
+    int tx_min;
+    int rx_min;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    probe.enable = 1'b1;
+    for (int p = 0; p < NumPorts; p++) begin
+      src[TileA][p].gap_cycles = 150;
+      src[TileA][p].gen_depth = 1;
+      configure_traffic(TileA, p, 24, '1, 1, 32);
+    end
+    wait_drain(100000);
+    if (probe.tx_samples.size() == 0 || probe.rx_samples.size() == 0) begin
+      lmg_tb_log::fail($sformatf("latency: %0d transmit and %0d receive samples", probe.tx_samples.size(), probe.rx_samples.size()));
+    end
+    tx_max = 0;
+    rx_max = 0;
+    tx_min = 1 << 30;
+    rx_min = 1 << 30;
+    foreach (probe.tx_samples[i]) begin
+      if (probe.tx_samples[i] > tx_max) tx_max = probe.tx_samples[i];
+      if (probe.tx_samples[i] < tx_min) tx_min = probe.tx_samples[i];
+    end
+    foreach (probe.rx_samples[i]) begin
+      if (probe.rx_samples[i] > rx_max) rx_max = probe.rx_samples[i];
+      if (probe.rx_samples[i] < rx_min) rx_min = probe.rx_samples[i];
+    end
+    lmg_tb_log::info($sformatf("latency: transmit %0d..%0d cycles over %0d messages (target at most 14)", tx_min, tx_max, probe.tx_samples.size()));
+    lmg_tb_log::info($sformatf("latency: receive %0d..%0d cycles over %0d messages (target at most 22)", rx_min, rx_max, probe.rx_samples.size()));
+    if (tx_max > 14) lmg_tb_log::fail($sformatf("latency: transmit %0d cycles above 14", tx_max));
+    if (rx_max > 22) lmg_tb_log::fail($sformatf("latency: receive %0d cycles above 22", rx_max));
+    finish_test();
+  endtask
+
+  task automatic test_axis_rules();
+    int partial;
+    int overlong;
+    int cuts;
+    int orphans;
+    logic [31:0] value;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    reg_write(TileA, port_reg(0, RegIrqEnable), 32'h1C);
+    partial = 0;
+    overlong = 0;
+    cuts = 0;
+    orphans = 0;
+    for (int i = 0; i < 40; i++) begin
+      lmg_msg m;
+      m = src[TileA][0].data_message(lmg_vc_e'(i % NumVcs), int'(test_rng.range(1, 32)));
+      case (i % 5)
+        1: begin
+          m.last_keep_bytes = test_rng.range(1, 15);
+          partial++;
+        end
+        2: begin
+          m = src[TileA][0].data_message(lmg_vc_e'(i % NumVcs), int'(test_rng.range(33, 40)));
+          overlong++;
+        end
+        3: begin
+          if (m.full_beats() > 1) begin
+            m.cut_beats = test_rng.range(1, m.full_beats() - 1);
+            cuts++;
+          end
+        end
+        default: ;
+      endcase
+      src[TileA][0].queue_message(m);
+      src[TileA][0].gen_remaining = 0;
+      wait_cycles(4);
+    end
+    wait_drain(50000);
+
+    // A beat without start while no message is open
+    begin
+      lmg_msg m;
+      m = src[TileA][1].data_message(VcRequest, 8);
+      m.orphan = 1'b1;
+      m.kind = MsgDiscard;
+      src[TileA][1].queue_message(m);
+      orphans++;
+    end
+    src[TileA][1].queue_message(src[TileA][1].data_message(VcRequest, 3));
+    wait_drain(20000);
+
+    read_counter(TileA, 0, CntTkeepError, value);
+    if (value != 32'(partial)) lmg_tb_log::fail($sformatf("tkeep_error %0d, expected %0d", value, partial));
+    read_counter(TileA, 0, CntOverlength, value);
+    if (value != 32'(overlong)) lmg_tb_log::fail($sformatf("overlength %0d, expected %0d", value, overlong));
+    read_counter(TileA, 0, CntFramingError, value);
+    if (value != 32'(cuts)) lmg_tb_log::fail($sformatf("framing_error port 0 %0d, expected %0d cuts", value, cuts));
+    read_counter(TileA, 1, CntFramingError, value);
+    if (value != 32'(orphans)) lmg_tb_log::fail($sformatf("framing_error port 1 %0d, expected %0d", value, orphans));
+    reg_read(TileA, port_reg(0, RegIrqStatus), value);
+    if ((value & 32'h1C) != 32'h1C) lmg_tb_log::fail($sformatf("IRQ_STATUS %08h lacks bits 4:2", value));
+    reg_expect(TileA, RegIrqSummary, 32'h1, 32'h1);
+    if (irq[TileA] !== 1'b1) lmg_tb_log::fail("irq low with an enabled status bit set");
+    reg_write(TileA, port_reg(0, RegIrqStatus), 32'h1C);
+    reg_expect(TileA, port_reg(0, RegIrqStatus), 0, 32'h1C);
+    wait_cycles(20);
+    if (irq[TileA] !== 1'b0) lmg_tb_log::fail("irq still high after W1C");
+    lmg_tb_log::info($sformatf("axis_rules: %0d rounded, %0d overlength, %0d cut, %0d orphan beats counted", partial, overlong, cuts, orphans));
+    finish_test();
+  endtask
+
+  task automatic test_regs();
+    logic [31:0] value;
+    logic [31:0] count_before;
+    set_channels(16, 0, 1'b0);
+    reset_all();
+    for (int t = 0; t < NumTiles; t++) begin
+      reg_expect(t, RegId, IdValue);
+      reg_expect(t, RegBuild, {30'd0, TbCfg.EnableSec, TbCfg.EnableReduction});
+      reg_expect(t, RegScratch, 0);
+      reg_write(t, RegScratch, 32'hA5A5_5A5A);
+      reg_expect(t, RegScratch, 32'hA5A5_5A5A);
+      reg_write(t, RegScratch, 32'h0123_4567);
+      reg_expect(t, RegScratch, 32'h0123_4567);
+      for (int p = 0; p < NumPorts; p++) begin
+        reg_expect(t, port_reg(p, RegPortCtrl), 32'h1, 32'hF);
+        reg_expect(t, port_reg(p, RegVcWeight), 32'h1111, 32'hFFFF);
+        reg_expect(t, port_reg(p, RegReplay), 32'h0008_0100, 32'h00FF_FFFF);
+        reg_expect(t, port_reg(p, RegHeartbeat), 32'd4096, 32'h000F_FFFF);
+        reg_expect(t, port_reg(p, RegErrorWindow), 32'h0040_000C, 32'hFFFF_001F);
+        reg_expect(t, port_reg(p, RegLockLoss), 32'd16, 32'hFF);
+        reg_expect(t, port_reg(p, RegIrqEnable), 0);
+        for (int i = 0; i < NumPortEvents; i++) begin
+          if (lmg_counter_e'(i) inside {CntFlitSent, CntFlitReceived}) continue;
+          reg_expect(t, port_reg(p, RegCounter0 + 4 * i), 0);
+        end
+        reg_write(t, port_reg(p, RegVcWeight), 32'h4321);
+        reg_expect(t, port_reg(p, RegVcWeight), 32'h4321, 32'hFFFF);
+        reg_write(t, port_reg(p, RegVcWeight), 32'h1111);
+      end
+      if (TbCfg.EnableReduction) begin
+        reg_expect(t, RedBase + RegRedPortMask, 32'hF, 32'hF);
+        reg_write(t, ctx_reg(5, 'h00), 32'h0000_E462);
+        reg_expect(t, ctx_reg(5, 'h00), 32'h0000_E462, 32'h0000_FFFF);
+        reg_write(t, ctx_reg(5, 'h08), 32'h0010_0020);
+        reg_expect(t, ctx_reg(5, 'h08), 32'h0010_0020, 32'h01FF_00FF);
+        reg_write(t, ctx_reg(5, 'h08), 0);
+        reg_write(t, ctx_reg(5, 'h00), 0);
+      end else begin
+        apb[t].expect_error(1'b0, 16'(RedBase));
+      end
+      if (!TbCfg.EnableSec) apb[t].expect_error(1'b0, 16'(SecBase));
+      apb[t].expect_error(1'b0, 16'h0010);
+      apb[t].expect_error(1'b1, 16'h0FFC);
+      apb[t].expect_error(1'b0, 16'(port_reg(0, 'h100)));
+    end
+
+    // Counters count and clear
+    wait_links('1, 40000);
+    traffic_all(4, '1);
+    wait_drain(20000);
+    read_counter(TileA, 0, CntFlitSent, count_before);
+    if (count_before == 0) lmg_tb_log::fail("flit_sent counter did not count");
+    src[TileA][2].queue_message(src[TileA][2].data_message(VcRequest, 5));
+    src[TileA][2].vcq[0][0].last_keep_bytes = 3;
+    wait_drain(20000);
+    read_counter(TileA, 2, CntTkeepError, value);
+    if (value != 1) lmg_tb_log::fail($sformatf("tkeep_error %0d, expected 1", value));
+    reg_write(TileA, port_reg(2, RegCounterClear), 32'h1);
+    read_counter(TileA, 2, CntTkeepError, value);
+    if (value != 0) lmg_tb_log::fail($sformatf("tkeep_error %0d after COUNTER_CLEAR", value));
+    reg_write(TileA, port_reg(0, RegCounterClear), 32'h1);
+    read_counter(TileA, 0, CntFlitSent, value);
+    if (value >= count_before) lmg_tb_log::fail($sformatf("flit_sent %0d after COUNTER_CLEAR, %0d before", value, count_before));
+    finish_test();
+  endtask
+
+  task automatic test_fec_bitflip();
+    longint corrected;
+    longint crc;
+    longint uncorrectable;
+    longint replays;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    all_faults(0, 100000);
+    traffic_all(60, '1);
+    wait_drain(100000);
+    sum_counter(TileB, CntFecCorrected, corrected);
+    sum_counter(TileB, CntCrcError, crc);
+    sum_counter(TileB, CntFecUncorrectable, uncorrectable);
+    sum_counter(TileA, CntReplay, replays);
+    lmg_tb_log::info($sformatf("fec_bitflip: %0d flits flipped A->B port 0, B corrected %0d, crc %0d, uncorrectable %0d, A replays %0d",
+                               chan[TileA][0].flipped, corrected, crc, uncorrectable, replays));
+    if (corrected == 0) lmg_tb_log::fail("fec_bitflip: no corrected flits counted");
+    if (crc != 0 || uncorrectable != 0 || replays != 0) lmg_tb_log::fail("fec_bitflip: single-bit errors were not all corrected");
+    finish_test();
+  endtask
+
+  task automatic test_replay_random();
+    longint replays;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    all_faults(10000);
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) chan[t][p].burst_ppm = 200;
+    traffic_all(100, '1);
+    wait_drain(200000);
+    sum_counter(TileA, CntReplay, replays);
+    lmg_tb_log::info($sformatf("replay_random: %0d flits destroyed A->B port 0, A replays %0d", chan[TileA][0].destroyed, replays));
+    if (replays == 0) lmg_tb_log::fail("replay_random: no replays counted");
+    finish_test();
+  endtask
+
+  // Lose the flit that carries a NAK, so that only the replay timer recovers
+  task automatic test_acknak_loss();
+    longint expiries;
+    bit hit;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    chan[TileA][0].log_enable = 1'b1;
+    chan[TileB][0].log_enable = 1'b1;
+    configure_traffic(TileA, 0, 100000, 4'b0001, 32, 32);
+    hit = 1'b0;
+    for (int attempt = 0; attempt < 8 && !hit; attempt++) begin
+      int count_before;
+      wait_cycles(600);
+      count_before = chan[TileB][0].log.size();
+      chan[TileA][0].destroy_left = 1;
+      wait_cycles(chan[TileA][0].delay + 4 + 2 * attempt);
+      chan[TileB][0].destroy_left = 12;
+      wait_cycles(400);
+      for (int i = count_before; i < chan[TileB][0].log.size(); i++) begin
+        if (chan[TileB][0].log[i].destroyed && chan[TileB][0].log[i].header.ack_type == AckNak) hit = 1'b1;
+      end
+    end
+    if (!hit) lmg_tb_log::fail("acknak_loss: no NAK-carrying flit was destroyed");
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) chan[t][p].flit_error_ppm = p == 0 ? 20000 : 5000;
+    wait_cycles(5000);
+    src[TileA][0].gen_remaining = 0;
+    traffic_all(30, '1);
+    wait_drain(200000);
+    sum_counter(TileA, CntTimerExpiry, expiries);
+    lmg_tb_log::info($sformatf("acknak_loss: NAK flit lost, A timer expiries %0d", expiries));
+    if (expiries == 0) lmg_tb_log::fail("acknak_loss: replay timer never expired");
+    finish_test();
+  endtask
+
+  task automatic run_burst(int flits);
+    int naked[int];
+    int dup;
+    logic [31:0] gbn;
+    logic [31:0] naks;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) reg_write(t, port_reg(p, RegLockLoss), 32'd100);
+    chan[TileB][0].log_enable = 1'b1;
+    configure_traffic(TileA, 0, 100000, 4'b0001, 32, 32);
+    wait_cycles(1500);
+    chan[TileA][0].destroy_left = flits;
+    wait_cycles(3000);
+    src[TileA][0].gen_remaining = 0;
+    wait_drain(100000);
+    dup = 0;
+    foreach (chan[TileB][0].log[i]) begin
+      if (chan[TileB][0].log[i].header.ack_type == AckNak) begin
+        int s;
+        s = int'(chan[TileB][0].log[i].header.ack_seq);
+        if (naked.exists(s)) dup++;
+        naked[s] = 1;
+      end
+    end
+    read_counter(TileA, 0, CntGoBackN, gbn);
+    read_counter(TileB, 0, CntNakSent, naks);
+    lmg_tb_log::info($sformatf("burst%0d: %0d flits destroyed (%0d data), B sent %0d NAKs (%0d distinct, %0d repeated), A go-back-N %0d",
+                               flits, chan[TileA][0].destroyed, chan[TileA][0].destroyed_data, naks, naked.size(), dup, gbn));
+    if (dup != 0) lmg_tb_log::fail("burst: a hole was NAKed more than once");
+    if (chan[TileA][0].destroyed_data >= 9 && gbn == 0) lmg_tb_log::fail("burst: nine or more holes but no go-back-N");
+    if (naked.size() < 9) lmg_tb_log::fail($sformatf("burst: only %0d holes NAKed", naked.size()));
+    finish_test();
+  endtask
+
+  task automatic measure_granules(int t, int p, int warmup, int window, output real rate);
+    longint start;
+    longint total_before;
+    longint total_after;
+    wait_cycles(warmup);
+    total_before = 0;
+    for (int v = 0; v < NumVcs; v++) total_before += sb.granules[sb.stream(t, p, v)];
+    start = cycle;
+    wait_cycles(window);
+    total_after = 0;
+    for (int v = 0; v < NumVcs; v++) total_after += sb.granules[sb.stream(t, p, v)];
+    rate = real'(total_after - total_before) / real'(cycle - start);
+  endtask
+
+  task automatic test_goodput();
+    int window;
+    real clean;
+    real noisy;
+    real ratio;
+    bit failed;
+    if (!$value$plusargs("window=%d", window)) window = 20000;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    failed = 1'b0;
+    for (bit [1:0] pass = 0; pass < 2; pass++) begin
+      bit mixed;
+      mixed = pass[0];
+      configure_traffic(TileA, 0, 1000000, mixed ? 4'hF : 4'h1, mixed ? 1 : 32, 32);
+      src[TileA][0].gen_depth = 4;
+      all_faults(0);
+      measure_granules(TileB, 0, 2000, window, clean);
+      chan[TileA][0].flit_error_ppm = 10000;
+      chan[TileB][0].flit_error_ppm = 10000;
+      measure_granules(TileB, 0, 2000, window, noisy);
+      all_faults(0);
+      ratio = clean > 0 ? noisy / clean : 0.0;
+      lmg_tb_log::info($sformatf("goodput %s: error-free %0.2f granules/cycle (%0.1f bytes), at 1e-2 %0.2f, ratio %0.3f (target at least 0.95)",
+                                 mixed ? "mixed VCs" : "one VC", clean, clean * 16.0, noisy, ratio));
+      if (ratio < 0.95) failed = 1'b1;
+      src[TileA][0].gen_remaining = 0;
+      wait_drain(100000);
+    end
+    if (failed) lmg_tb_log::fail("goodput below 95% of error-free");
+    finish_test();
+  endtask
+
+  task automatic test_gbn_1e3();
+    int flits;
+    logic [31:0] gbn_a;
+    logic [31:0] gbn_b;
+    logic [31:0] replay_a;
+    longint next_report;
+    if (!$value$plusargs("flits=%d", flits)) flits = 200000;
+    max_cycles = 4 * longint'(flits) + 200000;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    configure_traffic(TileA, 0, 1 << 30, 4'h1, 32, 32);
+    src[TileA][0].gen_depth = 4;
+    configure_traffic(TileB, 0, 1 << 30, 4'hF, 1, 32);
+    chan[TileA][0].flit_error_ppm = 1000;
+    chan[TileB][0].flit_error_ppm = 1000;
+    next_report = 20000;
+    while (chan[TileA][0].flits < longint'(flits)) begin
+      wait_cycles(1000);
+      if (chan[TileA][0].flits >= next_report) begin
+        lmg_tb_log::info($sformatf("gbn_1e3: %0d of %0d flits, %0d destroyed", chan[TileA][0].flits, flits, chan[TileA][0].destroyed));
+        next_report += 20000;
+      end
+    end
+    src[TileA][0].gen_remaining = 0;
+    src[TileB][0].gen_remaining = 0;
+    all_faults(0);
+    wait_drain(100000);
+    read_counter(TileA, 0, CntGoBackN, gbn_a);
+    read_counter(TileB, 0, CntGoBackN, gbn_b);
+    read_counter(TileA, 0, CntReplay, replay_a);
+    lmg_tb_log::info($sformatf("gbn_1e3: %0d flits A->B, %0d destroyed, A replays %0d, go-back-N A %0d B %0d (target 0)",
+                               chan[TileA][0].flits, chan[TileA][0].destroyed, replay_a, gbn_a, gbn_b));
+    if (gbn_a != 0 || gbn_b != 0) lmg_tb_log::fail("gbn_1e3: go-back-N passes at a flit error rate of 1e-3");
+    finish_test();
+  endtask
+
+  task automatic test_nak_latency();
+    int worst;
+    int samples;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    chan[TileA][0].log_enable = 1'b1;
+    chan[TileB][0].log_enable = 1'b1;
+    configure_traffic(TileA, 0, 1 << 30, 4'h1, 32, 32);
+    for (int i = 0; i < 20; i++) begin
+      wait_cycles(500);
+      chan[TileA][0].destroy_left = 1;
+    end
+    wait_cycles(500);
+    src[TileA][0].gen_remaining = 0;
+    wait_drain(50000);
+    worst = 0;
+    samples = 0;
+    foreach (chan[TileB][0].log[i]) begin
+      lmg_flit_rec_t nak;
+      longint arrival;
+      nak = chan[TileB][0].log[i];
+      if (nak.header.ack_type != AckNak || nak.destroyed) continue;
+      arrival = nak.second_cycle + longint'(chan[TileB][0].delay);
+      foreach (chan[TileA][0].log[j]) begin
+        lmg_flit_rec_t rec;
+        rec = chan[TileA][0].log[j];
+        if (rec.first_cycle >= arrival && rec.header.data && rec.header.seq == nak.header.ack_seq) begin
+          int latency;
+          latency = int'(rec.first_cycle - arrival);
+          lmg_tb_log::info($sformatf("nak_latency: NAK of %0d at A in cycle %0d, replay on the lanes %0d cycles later", nak.header.ack_seq, arrival, latency));
+          if (latency > worst) worst = latency;
+          samples++;
+          break;
+        end
+      end
+    end
+    lmg_tb_log::info($sformatf("nak_latency: worst %0d cycles over %0d NAKs (target at most 24)", worst, samples));
+    if (samples == 0) lmg_tb_log::fail("nak_latency: no NAK followed by a replay");
+    if (worst > 24) lmg_tb_log::fail($sformatf("nak_latency: %0d cycles above 24", worst));
+    finish_test();
+  endtask
+
+  task automatic test_retrain_mid_traffic();
+    logic [31:0] retrains;
+    set_channels(16, 2, 1'b0);
+    bring_up(1'b0);
+    traffic_all(200, '1);
+    wait_cycles(2000);
+    lmg_tb_log::info("retrain_mid_traffic: software retrain on A port 1, lock loss on A->B port 2");
+    reg_write(TileA, port_reg(1, RegPortCtrl), CtrlEnable | CtrlRetrain);
+    chan[TileA][2].corrupt_left = 300;
+    wait_cycles(3000);
+    wait_links('1, 40000);
+    wait_drain(200000);
+    read_counter(TileA, 1, CntRetrain, retrains);
+    if (retrains == 0) lmg_tb_log::fail("retrain_mid_traffic: no retrain counted on A port 1");
+    read_counter(TileB, 2, CntRetrain, retrains);
+    if (retrains == 0) lmg_tb_log::fail("retrain_mid_traffic: no retrain counted on B port 2");
+    finish_test();
+  endtask
+
+  task automatic test_retrain_mid_replay();
+    logic [31:0] replays;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    configure_traffic(TileA, 0, 400, 4'hF, 16, 32);
+    src[TileA][0].gen_depth = 4;
+    chan[TileA][0].flit_error_ppm = 50000;
+    wait_cycles(1500);
+    chan[TileA][0].destroy_left = 6;
+    wait_cycles(chan[TileA][0].delay + 20);
+    lmg_tb_log::info("retrain_mid_replay: retrain requested with replays outstanding");
+    reg_write(TileB, port_reg(0, RegPortCtrl), CtrlEnable | CtrlRetrain);
+    wait_cycles(2000);
+    chan[TileA][0].corrupt_left = 200;
+    wait_cycles(2000);
+    chan[TileA][0].flit_error_ppm = 0;
+    wait_links('1, 40000);
+    wait_drain(200000);
+    read_counter(TileA, 0, CntReplay, replays);
+    lmg_tb_log::info($sformatf("retrain_mid_replay: %0d replays on A port 0", replays));
+    if (replays == 0) lmg_tb_log::fail("retrain_mid_replay: no replay before the retrain");
+    finish_test();
+  endtask
+
+  task automatic test_retrain_noisy();
+    set_channels(16, 4, 1'b1);
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) chan[t][p].bit_flip_ppm = 20000;
+    bring_up(1'b0);
+    for (int round = 0; round < 3; round++) begin
+      lmg_tb_log::info($sformatf("retrain_noisy: forced retrain %0d on every port with training words corrupted", round));
+      for (int p = 0; p < NumPorts; p++) chan[TileA][p].corrupt_left = 200;
+      wait_cycles(4000);
+      wait_links('1, 60000);
+    end
+    clear_all_faults();
+    traffic_all(40, '1);
+    wait_drain(100000);
+    finish_test();
+  endtask
+
+  // Core reset of tile B alone; the crossbar on B drops what it was sending
+  task automatic test_reset_core_mid_traffic();
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    traffic_all(400, '1);
+    wait_cycles(3000);
+    lmg_tb_log::info("reset_core_mid_traffic: core reset of tile B");
+    sb.make_lossy();
+    rst_n[TileB] <= 1'b0;
+    for (int p = 0; p < NumPorts; p++) src[TileB][p].flush();
+    quiet_sinks(TileB, 1'b1);
+    wait_cycles(60);
+    rst_n[TileB] <= 1'b1;
+    wait_cycles(2);
+    quiet_sinks(TileB, 1'b0);
+    wait_cycles(100);
+    wait_links('1, 60000);
+    wait_cycles(500);
+    sb.lossy = 1'b0;
+    lmg_tb_log::info("reset_core_mid_traffic: links re-initialized, traffic after this point must be exact");
+    traffic_all(60, '1);
+    wait_drain(200000);
+    sb.drop_lossy();
+    lmg_tb_log::info($sformatf("reset_core_mid_traffic: %0d lossy messages lost, %0d delivered error-marked", sb.lost, sb.truncated));
+    finish_test();
+  endtask
+
+  // Core reset of tile A while its sources are inside messages; they carry on without a start
+  task automatic test_reset_core_mid_message();
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    for (int p = 0; p < NumPorts; p++) src[TileA][p].valid_pct = 50;
+    traffic_all(300, '1, 16, 32);
+    wait_cycles(2000);
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) snk[t][p].ready_pct = 60;
+    wait_cycles(500);
+    lmg_tb_log::info("reset_core_mid_message: core reset of tile A with s_axis and m_axis messages open");
+    sb.make_lossy();
+    rst_n[TileA] <= 1'b0;
+    quiet_sinks(TileA, 1'b1);
+    wait_cycles(60);
+    rst_n[TileA] <= 1'b1;
+    wait_cycles(2);
+    quiet_sinks(TileA, 1'b0);
+    wait_cycles(100);
+    wait_links('1, 60000);
+    wait_cycles(500);
+    sb.lossy = 1'b0;
+    traffic_all(60, '1);
+    wait_drain(200000);
+    lmg_tb_log::info($sformatf("reset_core_mid_message: %0d lossy messages lost, %0d delivered error-marked", sb.lost, sb.truncated));
+    finish_test();
+  endtask
+
+  task automatic test_reset_apb_alone();
+    logic [31:0] rdata;
+    bit slverr;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    reg_write(TileA, port_reg(1, RegVcWeight), 32'h2131);
+    reg_write(TileA, RegScratch, 32'h600D_CAFE);
+    traffic_all(100, '1);
+    wait_cycles(1500);
+    lmg_tb_log::info("reset_apb_alone: APB reset of tile A");
+    @(posedge pclk);
+    presetn[TileA] <= 1'b0;
+    repeat (8) @(posedge pclk);
+    presetn[TileA] <= 1'b1;
+    // An APB reset alone leaves the core running, so the first access completes normally
+    apb[TileA].access(1'b0, 16'(RegId), '0, 1'b1, rdata, slverr);
+    lmg_tb_log::info($sformatf("reset_apb_alone: first access after APB reset: data %08h slverr %0d", rdata, slverr));
+    if (slverr || rdata != IdValue) lmg_tb_log::fail($sformatf("reset_apb_alone: first access after APB reset read %08h slverr %0d", rdata, slverr));
+    reg_expect(TileA, RegId, IdValue);
+    reg_expect(TileA, port_reg(1, RegVcWeight), 32'h2131, 32'hFFFF);
+    reg_expect(TileA, RegScratch, 32'h600D_CAFE);
+    wait_drain(200000);
+    finish_test();
+  endtask
+
+  task automatic test_reset_first_access();
+    logic [31:0] rdata;
+    bit slverr;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+
+    // Core reset: the first access may see PSLVERR, a later one must not
+    quiet_sinks(TileA, 1'b1);
+    rst_n[TileA] <= 1'b0;
+    wait_cycles(30);
+    @(posedge pclk);
+    rst_n[TileA] <= 1'b1;
+    apb[TileA].access(1'b0, 16'(RegId), '0, 1'b1, rdata, slverr);
+    lmg_tb_log::info($sformatf("reset_first_access: first access after core reset: data %08h slverr %0d", rdata, slverr));
+    if (!slverr && rdata != IdValue) lmg_tb_log::fail("reset_first_access: wrong ID without PSLVERR after core reset");
+    repeat (10) @(posedge pclk);
+    quiet_sinks(TileA, 1'b0);
+    reg_expect(TileA, RegId, IdValue);
+
+    // APB reset
+    @(posedge pclk);
+    presetn[TileB] <= 1'b0;
+    repeat (4) @(posedge pclk);
+    presetn[TileB] <= 1'b1;
+    apb[TileB].access(1'b0, 16'(RegId), '0, 1'b1, rdata, slverr);
+    lmg_tb_log::info($sformatf("reset_first_access: first access after APB reset: data %08h slverr %0d", rdata, slverr));
+    if (slverr || rdata != IdValue) lmg_tb_log::fail("reset_first_access: first access after APB reset failed");
+    reg_expect(TileB, RegId, IdValue);
+
+    // Both resets together
+    @(posedge pclk);
+    quiet_sinks(TileB, 1'b1);
+    presetn[TileB] <= 1'b0;
+    rst_n[TileB] <= 1'b0;
+    repeat (6) @(posedge pclk);
+    presetn[TileB] <= 1'b1;
+    rst_n[TileB] <= 1'b1;
+    apb[TileB].access(1'b1, 16'(RegScratch), 32'h1234_5678, 1'b1, rdata, slverr);
+    lmg_tb_log::info($sformatf("reset_first_access: first write after both resets: slverr %0d", slverr));
+    repeat (10) @(posedge pclk);
+    quiet_sinks(TileB, 1'b0);
+    reg_expect(TileB, RegScratch, slverr ? 32'h0 : 32'h1234_5678);
+    wait_links('1, 60000);
+    traffic_all(10, '1);
+    wait_drain(50000);
+    finish_test();
+  endtask
+
+  task automatic test_reset_apb_in_core_reset();
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    reg_write(TileA, RegScratch, 32'h0000_0042);
+    quiet_sinks(TileA, 1'b1);
+    rst_n[TileA] <= 1'b0;
+    wait_cycles(10);
+    apb[TileA].expect_error(1'b0, 16'(RegId));
+    apb[TileA].expect_error(1'b1, 16'(RegScratch));
+    apb[TileA].expect_error(1'b0, 16'(port_reg(0, RegStatus)));
+    rst_n[TileA] <= 1'b1;
+    repeat (10) @(posedge pclk);
+    quiet_sinks(TileA, 1'b0);
+    reg_expect(TileA, RegScratch, 0);
+    wait_links('1, 60000);
+    traffic_all(10, '1);
+    wait_drain(50000);
+    finish_test();
+  endtask
+
+  task automatic test_idle_gaps();
+    longint total;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        src[t][p].gap_cycles = 300;
+        src[t][p].gen_depth = 1;
+      end
+    end
+    traffic_all(15, '1);
+    wait_drain(100000);
+    for (int t = 0; t < NumTiles; t++) begin
+      foreach (CntIdle[i]) begin
+        sum_counter(t, CntIdle[i], total);
+        if (total != 0) lmg_tb_log::fail($sformatf("idle_gaps: tile %s %s = %0d without errors", tile_name(t), CntIdle[i], total));
+      end
+    end
+    finish_test();
+  endtask
+
+  task automatic test_red_formats();
+    lmg_red_ctx_cfg list[$];
+    set_channels(16, 0, 1'b0);
+    red_bring_up();
+    for (int f = 0; f < 3; f++) begin
+      for (int o = 0; o < 3; o++) begin
+        lmg_red_ctx_cfg one[$];
+        red_contexts(1, 2 + (f + o) % 3, 2 + (f + o) % 3, 4, 6, f, o, '1, one);
+        one[0].id = 3 * f + o;
+        for (int p = 0; p < NumPorts; p++) one[0].slot_base[p] = 4 * (3 * f + o);
+        list.push_back(one[0]);
+      end
+    end
+    red_program(list, '1);
+    wait_drain(100000);
+    red_check_counters(total_chunks(list));
+    lmg_tb_log::info($sformatf("red_formats: %0d results checked bit for bit on four ports", red.results_checked));
+    finish_test();
+  endtask
+
+  task automatic test_red_many_contexts();
+    lmg_red_ctx_cfg list[$];
+    set_channels(16, 0, 1'b0);
+    red_bring_up();
+    red_contexts(64, 2, 4, 3, 5, -1, -1, '1, list);
+    red_program(list, '1, 1500);
+    wait_drain(200000);
+    red_check_counters(total_chunks(list));
+    lmg_tb_log::info($sformatf("red_many_contexts: %0d results checked", red.results_checked));
+    finish_test();
+  endtask
+
+  // Rank 0 late and on a port whose link keeps replaying
+  task automatic test_red_rank0_last();
+    lmg_red_ctx_cfg list[$];
+    logic [31:0] replays;
+    set_channels(16, 0, 1'b0);
+    red_bring_up();
+    red_contexts(8, 4, 4, 8, 12, 0, 0, '1, list);
+    foreach (list[i]) begin
+      for (int r = 0; r < MaxRanks; r++) list[i].rank_port[r] = (r + (i < 4 ? 0 : 1)) % NumPorts;
+    end
+    chan[TileA][0].flit_error_ppm = 50000;
+    red_program(list, '1, 2000);
+    wait_drain(200000);
+    chan[TileA][0].flit_error_ppm = 0;
+    read_counter(TileA, 0, CntReplay, replays);
+    lmg_tb_log::info($sformatf("red_rank0_last: %0d results checked, %0d replays on the rank 0 port", red.results_checked, replays));
+    red_check_counters(total_chunks(list));
+    finish_test();
+  endtask
+
+  // Engine mode takes contributions while a link-mode port holds its results back
+  task automatic test_red_vc2_modes();
+    lmg_red_ctx_cfg list[$];
+    logic [31:0] discards;
+    set_channels(16, 0, 1'b0);
+    red_bring_up();
+    red_contexts(8, 4, 4, 6, 20, -1, -1, '1, list);
+    snk[TileA][0].vc_force_low = 4'b0100;
+    red_program(list, '1);
+    wait_cycles(4000);
+    for (int p = 0; p < NumPorts; p++) begin
+      int spent;
+      spent = 0;
+      foreach (list[i]) spent += accel[p].next_chunk[list[i].id];
+      lmg_tb_log::info($sformatf("red_vc2_modes: port %0d sent %0d contributions with A m_vc_ready[2] of port 0 low", p, spent));
+      if (spent < 6 * list.size()) lmg_tb_log::fail($sformatf("red_vc2_modes: contributions on port %0d stopped before the staging slots filled", p));
+    end
+
+    // Anything but a contribution on VC 2 at an engine-mode port is discarded
+    begin
+      lmg_msg m;
+      m = src[TileA][1].data_message(VcReduction, 3);
+      m.kind = MsgDiscard;
+      src[TileA][1].queue_message(m);
+    end
+    snk[TileA][0].vc_force_low = '0;
+    wait_drain(200000);
+    read_counter(TileB, 1, CntVc2Discard, discards);
+    if (discards != 1) lmg_tb_log::fail($sformatf("red_vc2_modes: vc2_discard %0d at B port 1, expected 1", discards));
+    // The engine counts every VC 2 message it discards, the non-contribution included
+    red_check_counters(total_chunks(list), 1);
+    finish_test();
+  endtask
+
+  // A masked port with its link down, then a stalled port that stalls the engine without loss
+  task automatic test_red_port_mask();
+    lmg_red_ctx_cfg list[$];
+    set_channels(16, 0, 1'b0);
+    red_bring_up(4'b0111);
+    red_contexts(12, 2, 3, 8, 40, -1, -1, 4'b0111, list);
+    red_program(list, 4'b0111);
+    wait_cycles(1500);
+    lmg_tb_log::info("red_port_mask: stalling A m_axis port 1");
+    snk[TileA][1].ready_pct = 0;
+    wait_cycles(4000);
+    snk[TileA][1].ready_pct = 100;
+    wait_drain(200000);
+    red_check_counters(total_chunks(list));
+    finish_test();
+  endtask
+
+  // Results share B's transmit side of port 0 with full-rate s_axis traffic on VC 2
+  task automatic test_red_vc2_mixed();
+    lmg_red_ctx_cfg list[$];
+    set_channels(16, 0, 1'b0);
+    red_bring_up();
+    red_contexts(8, 4, 4, 8, 24, -1, -1, '1, list);
+    configure_traffic(TileB, 0, 300, 4'b0100, 1, 32);
+    src[TileB][0].gen_depth = 4;
+    red_program(list, '1);
+    wait_drain(200000);
+    lmg_tb_log::info($sformatf("red_vc2_mixed: mid-message TREADY stalls on B port 0 VC 2: %0d", mid_stalls));
+    if (mid_stalls != 0) lmg_tb_log::fail("red_vc2_mixed: TREADY dropped inside a message started under s_vc_ready[2]");
+    red_check_counters(total_chunks(list));
+    finish_test();
+  endtask
+
+  // Count TREADY low inside a VC 2 message on B port 0
+  always @(posedge clk) begin
+    if (tb_ready && s_axis_req[TileB][0].tvalid && !s_axis_req[TileB][0].tuser[TuserStart] &&
+        s_axis_req[TileB][0].tuser[1:0] == 2'(VcReduction) && s_axis_rsp[TileB][0].tready !== 1'b1) begin
+      mid_stalls++;
+    end
+  end
+
+  task automatic test_red_throughput();
+    lmg_red_ctx_cfg list[$];
+    int window;
+    longint start_results;
+    longint end_results;
+    longint start;
+    longint stalls;
+    real rate;
+    if (!$value$plusargs("window=%d", window)) window = 4000;
+    set_channels(16, 0, 1'b0);
+    for (int p = 0; p < NumPorts; p++) begin
+      int skew[NumLanes];
+      foreach (skew[l]) skew[l] = (p * 2 + l) % 9;
+      chan[TileA][p].configure(16, skew, 1'b0);
+    end
+    red_bring_up();
+    red_contexts(4, 4, 4, 60, (window + 4000) / 8 + 64, 1, 0, '1, list);
+    foreach (list[i]) for (int r = 0; r < MaxRanks; r++) list[i].rank_port[r] = (r + i) % NumPorts;
+    for (int p = 0; p < NumPorts; p++) accel[p].depth = 4;
+    red_program(list, '1);
+    wait_cycles(2000);
+    start_results = red.next_result_total(0);
+    for (int p = 0; p < NumPorts; p++) src[TileA][p].stall_cycles[VcReduction] = 0;
+    start = cycle;
+    wait_cycles(window);
+    end_results = red.next_result_total(0);
+    stalls = 0;
+    for (int p = 0; p < NumPorts; p++) stalls += src[TileA][p].stall_cycles[VcReduction];
+    rate = real'(end_results - start_results) / real'(cycle - start);
+    lmg_tb_log::info($sformatf("red_throughput: %0.3f chunks per cycle at A port 0 (target 0.5), %0d s_axis VC 2 stall cycles over four ports",
+                               rate, stalls));
+    if (end_results - start_results < (cycle - start) / 2 - 2) lmg_tb_log::fail("red_throughput: below one chunk per two cycles");
+
+    // Same stream through a residue error and replays on the rank 0 port
+    reg_write(TileB, RedBase + RegRedInject, 32'h8000_0105);
+    chan[TileA][0].flit_error_ppm = 20000;
+    wait_drain(400000);
+    chan[TileA][0].flit_error_ppm = 0;
+    red_check_counters(total_chunks(list));
+    finish_test();
+  endtask
+
+  task automatic test_red_error_seeds();
+    lmg_red_ctx_cfg list[$];
+    set_channels(16, 0, 1'b0);
+    red_bring_up();
+    red.compare_runs = 1'b1;
+    red_contexts(8, 2, 4, 6, 16, -1, -1, '1, list);
+    for (int run = 0; run < 2; run++) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          chan[t][p].reseed(seed * 977 + longint'(run * 131 + t * 7 + p));
+          chan[t][p].flit_error_ppm = 10000;
+          chan[t][p].flit_flip_ppm = 20000;
+        end
+      end
+      if (run > 0) begin
+        foreach (list[i]) reg_write(TileB, ctx_reg(list[i].id, 'h00), list[i].cfg_word(1'b0));
+        red.restart();
+        for (int p = 0; p < NumPorts; p++) accel[p].clear();
+      end
+      lmg_tb_log::info($sformatf("red_error_seeds: run %0d with error seed %0d", run, run));
+      red_program(list, '1);
+      wait_drain(200000);
+      clear_all_faults();
+    end
+    lmg_tb_log::info($sformatf("red_error_seeds: %0d results checked, both runs bit-identical", red.results_checked));
+    finish_test();
+  endtask
+
+  task automatic test_red_residue();
+    lmg_red_ctx_cfg list[$];
+    logic [31:0] residues;
+    set_channels(16, 0, 1'b0);
+    red_bring_up();
+    red_contexts(8, 2, 4, 6, 24, -1, -1, '1, list);
+    red_program(list, '1);
+    for (int i = 0; i < 6; i++) begin
+      wait_cycles(300);
+      reg_write(TileB, RedBase + RegRedInject, 32'h8000_0000 | (32'(i % 3) << 8) | 32'(test_rng.range(0, 31)));
+    end
+    wait_drain(200000);
+    reg_read(TileB, RedBase + RegRedResidues, residues);
+    lmg_tb_log::info($sformatf("red_residue: %0d residue errors counted for 6 injections", residues));
+    if (residues == 0) lmg_tb_log::fail("red_residue: injected residue errors not counted");
+    red_check_counters(total_chunks(list));
+    finish_test();
+  endtask
+
+  task automatic test_sec_reset_rekey();
+    if (!TbCfg.EnableSec) lmg_tb_log::fail("sec_reset_rekey: security not in this build");
+    bring_up(1'b0);
+    finish_test();
+  endtask
+
+  //--------------------------------------------------------------------------------------------
+  // Start-up and test selection
+  //--------------------------------------------------------------------------------------------
+
+  initial begin
+    longint stall_arg;
+    rst_n = '0;
+    presetn = '0;
+    tb_ready = 1'b0;
+    cycle = 0;
+    mid_stalls = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
+    if (!$value$plusargs("stall_cycles=%d", stall_arg)) stall_arg = 20000;
+    stall_limit = stall_arg;
+    lmg_tb_log::info($sformatf("tb_top: test %s seed %0d build reduction %0d security %0d",
+                               test_name, seed, TbCfg.EnableReduction, TbCfg.EnableSec));
+    test_rng = new(seed);
+    sb = new();
+    red = new();
+    probe = new();
+    iv = new();
+    sb.red = red;
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        src[t][p] = new(t, p, seed * 1000 + longint'(t * 10 + p));
+        src[t][p].sb = sb;
+        src[t][p].probe = probe;
+        snk[t][p] = new(t, p, seed * 2000 + longint'(t * 10 + p));
+        snk[t][p].sb = sb;
+        snk[t][p].probe = probe;
+        chan[t][p] = new(t, p, seed * 3000 + longint'(t * 10 + p));
+        chan[t][p].probe = probe;
+        if (TbCfg.EnableSec) chan[t][p].iv = iv;
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) accel[p] = new(p, red, seed * 4000 + longint'(p));
+    apb[TileA] = new(apb_a, TileA);
+    apb[TileB] = new(apb_b, TileB);
+    apb_a.req = '0;
+    apb_b.req = '0;
+    for (int t = 0; t < NumTiles; t++) begin
+      s_axis_req[t] = '0;
+      m_axis_rsp[t] = '0;
+      m_vc_ready[t] = '0;
+      rx_lane_data[t] = '0;
+      rx_lane_valid[t] = '0;
+    end
+    tb_ready = 1'b1;
+
+    case (test_name)
+      "ref_selfcheck": test_ref_selfcheck();
+      "smoke": test_smoke();
+      "random_traffic": test_random_traffic();
+      "vc_stall": test_vc_stall();
+      "skew_bubbles": test_skew_bubbles();
+      "latency": test_latency();
+      "axis_rules": test_axis_rules();
+      "regs": test_regs();
+      "fec_bitflip": test_fec_bitflip();
+      "replay_random": test_replay_random();
+      "acknak_loss": test_acknak_loss();
+      "burst12": run_burst(12);
+      "burst40": run_burst(40);
+      "goodput": test_goodput();
+      "gbn_1e3": test_gbn_1e3();
+      "nak_latency": test_nak_latency();
+      "retrain_mid_traffic": test_retrain_mid_traffic();
+      "retrain_mid_replay": test_retrain_mid_replay();
+      "retrain_noisy": test_retrain_noisy();
+      "reset_core_mid_traffic": test_reset_core_mid_traffic();
+      "reset_core_mid_message": test_reset_core_mid_message();
+      "reset_apb_alone": test_reset_apb_alone();
+      "reset_first_access": test_reset_first_access();
+      "reset_apb_in_core_reset": test_reset_apb_in_core_reset();
+      "idle_gaps": test_idle_gaps();
+      "red_formats": test_red_formats();
+      "red_many_contexts": test_red_many_contexts();
+      "red_rank0_last": test_red_rank0_last();
+      "red_vc2_modes": test_red_vc2_modes();
+      "red_port_mask": test_red_port_mask();
+      "red_vc2_mixed": test_red_vc2_mixed();
+      "red_throughput": test_red_throughput();
+      "red_error_seeds": test_red_error_seeds();
+      "red_residue": test_red_residue();
+      "sec_reset_rekey": test_sec_reset_rekey();
+      default: lmg_tb_log::fail($sformatf("unknown test %s", test_name));
+    endcase
+    if (!test_done) lmg_tb_log::fail($sformatf("test %s returned without a verdict", test_name));
+  end
+
+endmodule

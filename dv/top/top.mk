@@ -1,0 +1,75 @@
+# Lamongan-LL top-level testbench
+
+TOP_CFG ?= $(or $(CFG),default)
+TOP_BUILD := build/top_$(TOP_CFG)
+TOP_SEED ?= 1
+TOP_GBN_FLITS ?= 200000
+TOP_TIMEOUT ?= 900
+TOP_PYTHON ?= build/venv/bin/python
+TOP_VERILATOR ?= verilator
+
+TOP_PARAM_default := LmgCfgDefault
+TOP_PARAM_link := LmgCfgLink
+TOP_PARAM_sec := LmgCfgSec
+
+# Shipped file list of the build, or every RTL file with the packages first until it exists
+TOP_RTL_F := $(wildcard rtl/lmg_$(TOP_CFG).f)
+TOP_RTL_PKGS := rtl/lmg_pkg.sv $(filter-out rtl/lmg_pkg.sv,$(wildcard rtl/*_pkg.sv))
+TOP_RTL_LOCAL := $(TOP_RTL_PKGS) $(filter-out $(TOP_RTL_PKGS),$(wildcard rtl/*.sv))
+TOP_RTL_LIST := $(if $(TOP_RTL_F),$(TOP_RTL_F),$(TOP_BUILD)/rtl_local.f)
+
+TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/tb_top.sv
+TOP_DPI_SRC := dv/top/lmg_ref_dpi.c
+
+TOP_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
+  -DLMG_TB_CFG=$(TOP_PARAM_$(TOP_CFG)) --top-module tb_top -Mdir $(TOP_BUILD) -o Vtb_top \
+  -j 0 -CFLAGS -O1
+
+# Tests of each build; the reduction tests need the engine, sec_reset_rekey needs security
+TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles latency axis_rules regs \
+  fec_bitflip replay_random acknak_loss burst12 burst40 goodput nak_latency \
+  retrain_mid_traffic retrain_mid_replay retrain_noisy reset_core_mid_traffic \
+  reset_core_mid_message reset_apb_alone reset_first_access reset_apb_in_core_reset idle_gaps
+TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_port_mask \
+  red_vc2_mixed red_throughput red_error_seeds red_residue
+TOP_TESTS_LONG := gbn_1e3
+TOP_TESTS_default := $(TOP_TESTS_LINK) $(TOP_TESTS_RED)
+TOP_TESTS_link := $(TOP_TESTS_LINK)
+TOP_TESTS_sec := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) sec_reset_rekey
+TOP_TESTS := $(TOP_TESTS_$(TOP_CFG))
+
+# Extra plusargs per test
+TOP_ARGS_ref_selfcheck := +vectors=$(TOP_BUILD)/ref_vectors.txt
+TOP_ARGS_gbn_1e3 := +flits=$(TOP_GBN_FLITS)
+
+# top-run-<test> stays off .PHONY, because make skips pattern rules for phony targets
+.PHONY: top-build top-vectors top-test top-test-long
+
+$(TOP_BUILD)/rtl_local.f: $(TOP_RTL_LOCAL)
+	@mkdir -p $(TOP_BUILD)
+	@printf '%s\n' $(TOP_RTL_LOCAL) > $@
+
+$(TOP_BUILD)/Vtb_top: $(TOP_RTL_LIST) $(TOP_RTL_LOCAL) $(TOP_TB_SRC) $(TOP_DPI_SRC)
+	@mkdir -p $(TOP_BUILD)
+	$(TOP_VERILATOR) $(TOP_VFLAGS) -f $(TOP_RTL_LIST) $(TOP_TB_SRC) $(abspath $(TOP_DPI_SRC)) \
+	  > $(TOP_BUILD)/verilate.log 2>&1 || (tail -40 $(TOP_BUILD)/verilate.log; exit 1)
+	@echo "top: built $@ ($(TOP_CFG))"
+
+$(TOP_BUILD)/ref_vectors.txt: dv/top/gen_ref_vectors.py $(TOP_DPI_SRC) dv/tests/cases/red_corner_operands.txt
+	@mkdir -p $(TOP_BUILD)
+	$(TOP_PYTHON) dv/top/gen_ref_vectors.py $(TOP_BUILD)
+
+top-build: $(TOP_BUILD)/Vtb_top
+top-vectors: $(TOP_BUILD)/ref_vectors.txt
+
+# One test: its log is build/top_<cfg>/<test>.log and it passes only on its PASS line
+top-run-%: $(TOP_BUILD)/Vtb_top $(TOP_BUILD)/ref_vectors.txt
+	@echo "top: running $* ($(TOP_CFG), seed $(TOP_SEED))"
+	@timeout $(TOP_TIMEOUT) $(TOP_BUILD)/Vtb_top +test=$* +seed=$(TOP_SEED) \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_ARGS_$*) \
+	  > $(TOP_BUILD)/$*.log 2>&1; \
+	if grep -q "^PASS $*$$" $(TOP_BUILD)/$*.log; then echo "PASS $* ($(TOP_CFG))"; \
+	else echo "FAIL $* ($(TOP_CFG)): $$(grep -m1 -E 'ERROR|%Error|Assertion' $(TOP_BUILD)/$*.log || tail -1 $(TOP_BUILD)/$*.log)"; exit 1; fi
+
+top-test: $(addprefix top-run-,$(TOP_TESTS))
+top-test-long: $(addprefix top-run-,$(TOP_TESTS_LONG))
