@@ -28,7 +28,7 @@ $(BUILD)/venv/.done:
 
 # Lint every shipped build with Verilator and slang
 lint: $(addprefix lint-,$(BUILDS))
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: $* build, Verilator"
 	verilator --lint-only -Wall rtl/lint.vlt -f rtl/lmg_$*.f --top-module lmg_tile
 	@echo "lint: $* build, slang"
@@ -36,7 +36,7 @@ lint-%:
 
 # Elaborate every shipped build with Yosys
 elab: $(addprefix elab-,$(BUILDS))
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab_$*
 	TMPDIR=/tmp syn/elab.sh $* $(BUILD)/elab_$*
 
@@ -66,6 +66,7 @@ top_test_line = top_$(1)_$(2) $(BUILD)/top_$(1)/Vtb_top +test=$(2) +seed=1 $(RUN
   $(subst $(TOP_BUILD),$(BUILD)/top_$(1),$(TOP_ARGS_$(2)))
 top-list:
 	@$(foreach c,$(BUILDS),$(foreach t,$(TOP_TESTS_$(c)),echo "$(call top_test_line,$(c),$(t))" >> $(TOP_LIST);))
+	@$(foreach t,$(TOP_TESTS_LONG),echo "$(call top_test_line,link,$(t))" >> $(TOP_LIST);)
 
 # Test list: units first, then the top-level tests of every build
 $(BUILD)/tests.list: FORCE
