@@ -11,7 +11,7 @@ package lmg_tx_pkg;
   // Message and queue sizes
   localparam int unsigned CountBits = $clog2(BeatGranules + 1);
   localparam int unsigned MsgBeats = MaxMsgGranules / BeatGranules;
-  localparam int unsigned QueueBeats = MsgBeats + 3;
+  localparam int unsigned QueueBeats = MsgBeats + 4;
   localparam int unsigned ResultDepth = 2;
   localparam int unsigned StartCredit = MaxMsgGranules;
   localparam int unsigned WeightBits = 4;

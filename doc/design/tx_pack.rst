@@ -76,11 +76,11 @@ beat may have to wait for its own queue to drain, and that queue can drain only 
 message is complete.
 
 TREADY is low while the unit is in reset and in the first cycle after it, and for a start beat
-while its VC queue holds more than three beats. It is never low for any other beat. Each VC
-queue holds seven beats. A start beat reserves four beats (a whole 32-granule message), so
+while its VC queue holds more than four beats. It is never low for any other beat. Each VC
+queue holds eight beats. A start beat reserves four beats (a whole 32-granule message), so
 ``s_vc_ready[v]`` is high while the beats queued on VC ``v`` plus the unused reservation of an
-open message on VC ``v`` come to at most three. The three spare beats let a source start the
-next short message (a two-beat reduction contribution) without waiting for the queue to drain,
+open message on VC ``v`` come to at most four. The four spare beats let a source start the
+next short message (a two-beat reduction contribution) in the cycle its last beat is taken,
 so one contribution per flit slot is taken without a gap. A source that starts a message while
 ``s_vc_ready`` of its VC is high therefore never sees TREADY drop inside it.
 

@@ -61,13 +61,18 @@ what these need and runs the test command.
 
 ## Measured results
 
-Targets are those of the requirements. See `doc/known_issues.rst` for what is not met.
+Targets are those of the requirements. Figures come from the top-level tests of `make test`
+(two tiles back to back, channel delay 16 cycles each way, seed 1) in the default and link
+builds. The security build has not been measured yet. See `doc/known_issues.rst` for what is
+not met.
 
-| Figure | Target | Measured | Make target |
+| Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Transmit latency | at most 14 cycles | not yet measured | `make test` |
-| Receive latency | at most 22 cycles | not yet measured | `make test` |
-| NAK to replay latency | at most 24 cycles | not yet measured | `make test` |
-| Goodput at flit error rate 1e-2 | at least 95% | not yet measured | `make test` |
-| Go-back-N at 1e-3 over 200,000 flits | none | not yet measured | `make test` |
-| Reduction, four ports of BF16 at one contribution per flit | no backpressure | not yet measured | `make test` |
+| Transmit latency, first `s_axis` beat to first lane word | at most 14 cycles | 10 to 11 cycles | `make test` (`latency`) |
+| Receive latency, first lane word to first `m_axis` beat | at most 22 cycles | 15 to 21 cycles | `make test` (`latency`) |
+| NAK received to first lane word of the replay | at most 24 cycles | 19 cycles | `make test` (`nak_latency`) |
+| Goodput at a post-FEC flit error rate of 1e-2, one VC | at least 95% of error-free | 98.8% (7.00 granules per cycle error-free) | `make test` (`goodput`) |
+| Goodput at a post-FEC flit error rate of 1e-2, mixed VCs | at least 95% of error-free | 93.4%, missed | `make test` (`goodput`) |
+| Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,426 flits, 181 destroyed) | `make test` (`gbn_1e3`) |
+| Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
+| Reduction results across two error seeds | bit-identical | identical (1,024 results) | `make test` (`red_error_seeds`) |
