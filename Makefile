@@ -110,3 +110,18 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 pnr-%:
 	$(ORFS) DESIGN_NAME=$* finish
 	$(ORFS) DESIGN_NAME=$* LMG_STAGE=final RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run
+
+# Mutant runs, each planted in its own copy under build/mutants
+.PHONY: mutants ci
+mutants: $(BUILD)/venv/.done
+	JOBS=$(JOBS) dv/mutants/run.sh
+
+# Everything CI runs, in stages that bound memory use
+ci: $(BUILD)/venv/.done
+	@status=0; \
+	$(MAKE) -k -j3 lint elab || status=1; \
+	$(MAKE) -k -j4 unit-bins || status=1; \
+	$(MAKE) -k -j2 top-bins || status=1; \
+	$(MAKE) test || status=1; \
+	$(MAKE) mutants || status=1; \
+	exit $$status

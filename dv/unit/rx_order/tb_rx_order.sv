@@ -583,6 +583,13 @@ module tb_rx_order;
           end
           mon_k++;
         end
+
+        // Check that unused granules of a last beat are zero
+        for (int k = granules; k < BeatGranules; k++) begin
+          if (m_axis_req.tdata[k*GranuleBits+:GranuleBits] != '0) begin
+            $fatal(1, "[%0d] message %0d unused granule %0d not zero", cycle, mon_id, k);
+          end
+        end
         if (!m_axis_req.tlast && user[TuserError]) begin
           $fatal(1, "[%0d] error bit before the last beat", cycle);
         end

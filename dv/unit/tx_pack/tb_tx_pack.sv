@@ -960,6 +960,65 @@ module tb_tx_pack;
       end
     end
 
+    // Weighted round robin past the weight: VC 0 (weight 2) is refilled while the link is
+    // slow, so it always has a message at each pick, and VC 1 waits with two messages. VC 0
+    // must give up the turn after two messages in a row while VC 1 is waiting.
+    begin
+      int weights[NumVcs];
+      int run;
+      int longest;
+      int last_vc1;
+      int vc1_count;
+      weights = '{2, 1, 1, 1};
+      for (int v = 0; v < NumVcs; v++) begin
+        ctrl.vc_weight[v] = 4'(weights[v]);
+      end
+      down_left = 1 << 30;
+      wait_cycles(2);
+      send_message(3, MsgLimit, 1, 1, 0);
+      send_message(3, MsgLimit, 1, 1, 0);
+      wait_cycles(20);
+      send_message(1, BeatGranules, 1, 1, 0);
+      send_message(1, BeatGranules, 1, 1, 0);
+      send_message(0, BeatGranules, 1, 1, 0);
+      send_message(0, BeatGranules, 1, 1, 0);
+      wait_cycles(20);
+      order_log.delete();
+      ready_mode = 0;
+      ready_pct  = 5;
+      down_left  = 0;
+      for (int i = 0; i < 6; i++) begin
+        send_message(0, BeatGranules, 1, 1, 0);
+      end
+      wait_cycles(3000);
+      ready_mode = 2;
+
+      // Find the longest run of VC 0 messages ahead of the last VC 1 message
+      last_vc1  = -1;
+      vc1_count = 0;
+      for (int i = 0; i < order_log.size(); i++) begin
+        if (order_log[i] == 1) begin
+          last_vc1 = i;
+          vc1_count++;
+        end
+      end
+      run     = 0;
+      longest = 0;
+      for (int i = 0; i < last_vc1; i++) begin
+        run     = (order_log[i] == 0) ? run + 1 : 0;
+        longest = (run > longest) ? run : longest;
+      end
+      $display("[%0d] weighted order with VC 0 refilled %p, longest VC 0 run %0d", cycle,
+               order_log, longest);
+      if (vc1_count != 2 || longest > weights[0]) begin
+        fail($sformatf("VC 0 kept the turn for %0d messages against a weight of %0d",
+                       longest, weights[0]));
+      end
+      for (int v = 0; v < NumVcs; v++) begin
+        ctrl.vc_weight[v] = 4'd1;
+      end
+    end
+
     // Throughput on one VC at full rate, one flit taken per slot
     reset_stats(1);
     vc_mask = 4'h1;

@@ -1,0 +1,444 @@
+Mutant testing
+==============
+
+Mutant testing checks that the unit tests catch real faults. A mutant is a deliberate test bug:
+one line of RTL changed by one fault operator. Every mutant is planted in a copy of ``rtl/`` and
+``dv/`` under ``build/mutants/<row>/`` and never in the product, and the product has no switch
+that turns a mutant on. The mutants live in one table, ``dv/mutants/mutants.tsv``, with the old
+text, the new text and the unit test that must catch each one.
+
+Running the mutants
+-------------------
+
+Run every row with ``make mutants``, which calls ``dv/mutants/run.sh``. Give row IDs to run only
+those rows (``dv/mutants/run.sh M004 M017``). The script first builds and runs each unit test on
+an unmutated copy. A unit's rows run only when that test passes there, so a unit joins the
+mutant run in the landing where its own test first passes. Each mutant then gets its own copy,
+the one-line change is applied by exact text match, and the unit test is built with the same
+Verilator options as ``make test`` and run with the same seed and random initial state.
+
+================ ==============================================================================
+Result           Meaning
+================ ==============================================================================
+killed           The test failed by ``$fatal``, an assertion, a mismatch or its cycle watchdog
+survived         The test printed ``PASS tb_<unit>``
+equivalent       It survived, and ``dv/mutants/equiv.sh`` proved it equivalent with eqy again
+waived           It survived, and its row carries a written waiver (at most two rows)
+no-build         The copy did not build. This is not a kill, and the row must leave the table
+line-gone        The old text is no longer in the file. The row may leave the table
+timeout          The build or the run passed its wall-clock limit. This is not a kill
+not-run          The unit test fails on the unmutated copy, so the unit's rows wait
+================ ==============================================================================
+
+The script ends with the line ``N killed, N survived, N no-build`` and exits non-zero when a
+survivor is neither proved equivalent nor waived, when more than two rows are waived, or when a
+row times out, does not build, ends without a verdict or has lost its line. ``JOBS`` sets the
+number of mutants run in parallel (default 4). ``BUILD_TIMEOUT`` and ``RUN_TIMEOUT`` set the
+wall-clock limits in seconds (default 3600 and 300). Logs are kept in each row's folder.
+
+Drawing the lines
+-----------------
+
+``dv/mutants/draw.py`` draws the lines. ``dv/mutants/units.txt`` lists the RTL files of each
+unit. A candidate line holds logic (an assignment, a condition or a case item). Comments,
+declarations, instance port lists, blank lines, ``ifndef SYNTHESIS`` blocks with their
+assertions, constant tie-offs and reset branches are skipped, so the draw falls on functional
+logic rather than on reset values.
+
+A line is control when it is a condition (``if``, ``else if``, a case selector or a case item),
+when the signal it assigns is one bit wide, of an enum type (an FSM state) or has a control word
+in its name (valid, ready, enable, pointer, count, credit, grant, state and the rest of the list
+in the script), or when it continues such a statement. Every other line is datapath (data, CRC,
+GF and arithmetic).
+
+The draw shares its rows among the units by their number of candidate lines, with at least two
+per unit, and makes half of them control lines. The lines of each unit and class are shuffled
+by ``shuf`` with a fixed random source expanded from ``dv/mutants/seed.txt`` and the draw label,
+so a draw is repeatable. The fault of each line is picked the same way from the operators that
+apply to it. The operators are, in this fixed order:
+
+================== =============================================================================
+Operator           Change
+================== =============================================================================
+invert_condition   ``if (c)`` becomes ``if (!(c))``
+swap_eq            ``==`` and ``!=`` swapped
+swap_relational    ``<`` and ``<=`` swapped, or ``>`` and ``>=``
+and_or             ``&&`` and ``||`` swapped
+drop_term          One term of an XOR or OR removed
+const_off_by_one   ``1'b0`` and ``1'b1`` swapped, ``'0`` and ``'1`` swapped, or a number plus one
+swap_index_bit     Constant bit index ``[k]`` becomes ``[k^1]``
+stuck_at_zero      An enable, valid or similar signal assigned ``1'b0``
+swap_ternary       The two arms of ``c ? a : b`` swapped
+plus_minus         ``+`` and ``-`` swapped
+drop_not           One ``!`` or ``~`` removed
+swap_operands      The operands of ``-`` or a relational operator swapped
+================== =============================================================================
+
+The table is committed before any of its rows is run, and draws only add rows. A row is never
+edited except for its waiver column, and it leaves the table only when it does not build or its
+line is gone. When the units still being written have their own tests, add them to
+``units.txt`` and append a new draw that covers only them, for example:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py list red_engine
+   dv/mutants/draw.py draw d2 8 red_engine sec
+
+Survivors
+---------
+
+A survivor gets a new test case that kills it, or is shown equivalent. ``dv/mutants/equiv.sh
+<row>`` plants the row in a copy and compares the mutated module against the product with eqy
+(SymbiYosys strategy, depth 8, the RAM wrapper left as a black box on both sides). A row whose
+waiver column starts with ``eqy`` is proved again on every run and counts as equivalent only
+when the proof passes. At most two rows may carry a written waiver instead, and only where no
+test can observe the fault.
+
+======= ==========================================================================================
+Row     Outcome
+======= ==========================================================================================
+M010    The default ``link = '0`` is overwritten field by field right after, so ``'1`` is never
+        seen. eqy proved the mutated ``lmg_lsm`` equivalent.
+M011    Waived. The latest lane is taken from the previous word's index. This differs only in
+        the cycle after a lane bubble or at the first training word. The wrong target is then
+        not found in the later lanes' histories, so the candidate is illegal and only restarts
+        the eight-word confirmation run. Lock comes a few cycles later and is never confirmed
+        with a wrong skew. eqy shows that only ``order_target`` differs.
+M023    The default ``body = '0`` is overwritten field by field right after. eqy proved the
+        mutated ``lmg_rx_reorder`` equivalent.
+M025    Killed by a new check in ``tb_rx_order``: unused granules of a delivered beat must be
+        zero, as the receive ordering design states.
+M029    Killed by a new case in ``tb_tx_pack``: VC 0 with weight 2 is refilled under a slow link
+        while VC 1 waits, and VC 0 must never send more than two messages in a row ahead of a
+        waiting VC 1 message.
+======= ==========================================================================================
+
+Results
+-------
+
+Every row of the first draw (``d1``, 30 rows, 15 control and 15 datapath) is listed below with
+the result of the last run. The old and new texts are the deliberate test bugs, each planted in
+its own copy only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 16 8 12 48
+
+   * - Row
+     - Unit (test)
+     - Line
+     - Class
+     - Operator
+     - Planted fault and result
+   * - M001
+     - crc (``tb_crc``)
+     - ``lmg_crc.sv:140``
+     - control
+     - drop_not
+     - Old: ``have_first <= !s1_second;``
+
+       New: ``have_first <= s1_second;``
+
+       Result: **killed** (tb_crc: checker latency 22, expected 3)
+   * - M002
+     - crc (``tb_crc``)
+     - ``lmg_crc.sv:103``
+     - datapath
+     - drop_term
+     - Old: ``assign next_state = (s1_second ? carry_term : seed_term) ^ block_term;``
+
+       New: ``assign next_state = (s1_second ? carry_term : seed_term);``
+
+       Result: **killed** (tb_crc: generator flit 1 half 1 mismatch, CRC 7dc0e20695435839 expected 494d996f6d39dcc1)
+   * - M003
+     - crc (``tb_crc``)
+     - ``lmg_crc.sv:64``
+     - datapath
+     - const_off_by_one
+     - Old: ``assign aligned = in_half.second ? {in_half.data[TailBits-1:0], {LeadBits{1'b0}}} : in_half.data;``
+
+       New: ``assign aligned = in_half.second ? {in_half.data[TailBits-1:0], {LeadBits{1'b1}}} : in_half.data;``
+
+       Result: **killed** (tb_crc: generator flit 0 half 1 mismatch, CRC 70972504c7ba9452 expected 7dc0e20695435838)
+   * - M004
+     - fec (``tb_fec``)
+     - ``lmg_fec.sv:354``
+     - control
+     - stuck_at_zero
+     - Old: ``s2_valid <= s1_valid;``
+
+       New: ``s2_valid <= 1'b0;``
+
+       Result: **killed** (tb_fec: watchdog expired at cycle 100001)
+   * - M005
+     - fec (``tb_fec``)
+     - ``lmg_fec.sv:329``
+     - datapath
+     - drop_term
+     - Old: ``s1_syndrome <= local_syndrome ^ hold_syndrome;``
+
+       New: ``s1_syndrome <= local_syndrome;``
+
+       Result: **killed** (tb_fec: decoder flit 0 (kind 3) uncorrectable 1 corrected 0, expected flags 02)
+   * - M006
+     - fec (``tb_fec``)
+     - ``lmg_fec.sv:58``
+     - datapath
+     - const_off_by_one
+     - Old: ``product = '0;``
+
+       New: ``product = '1;``
+
+       Result: **killed** (tb_fec: decoder flit 0 (kind 3) uncorrectable 1 corrected 0, expected flags 02)
+   * - M007
+     - phy_adapt (``tb_phy_adapt``)
+     - ``lmg_phy_lock.sv:121``
+     - control
+     - drop_not
+     - Old: ``order_idle     = !(|decode_valid);``
+
+       New: ``order_idle     = (|decode_valid);``
+
+       Result: **killed** (tb_phy_adapt: cycle 2005: zero skew: link not active after 2000 cycles (states 1 1))
+   * - M008
+     - phy_adapt (``tb_phy_adapt``)
+     - ``lmg_phy_lock.sv:138``
+     - control
+     - stuck_at_zero
+     - Old: ``sort_ok       <= order_ok;``
+
+       New: ``sort_ok       <= 1'b0;``
+
+       Result: **killed** (tb_phy_adapt: cycle 2005: zero skew: link not active after 2000 cycles (states 1 1))
+   * - M009
+     - phy_adapt (``tb_phy_adapt``)
+     - ``lmg_lsm.sv:148``
+     - control
+     - and_or
+     - Old: ``end else if ((state == LinkResync) && rx_ctl.valid) begin``
+
+       New: ``end else if ((state == LinkResync) || rx_ctl.valid) begin``
+
+       Result: **killed** (rewind outside the resync exit)
+   * - M010
+     - phy_adapt (``tb_phy_adapt``)
+     - ``lmg_lsm.sv:260``
+     - datapath
+     - const_off_by_one
+     - Old: ``link                  = '0;``
+
+       New: ``link                  = '1;``
+
+       Result: **equivalent** (eqy)
+   * - M011
+     - phy_adapt (``tb_phy_adapt``)
+     - ``lmg_phy_lock.sv:113``
+     - datapath
+     - swap_index_bit
+     - Old: ``diff = history_index[lane][0] - history_index[0][0];``
+
+       New: ``diff = history_index[lane][1] - history_index[0][0];``
+
+       Result: **waived** (see Survivors)
+   * - M012
+     - red_alu (``tb_red_alu``)
+     - ``lmg_red_stage.sv:35``
+     - control
+     - and_or
+     - Old: ``assign inject_hit = inject_in.valid && (inject_in.stage == StageCode);``
+
+       New: ``assign inject_hit = inject_in.valid || (inject_in.stage == StageCode);``
+
+       Result: **killed** (tb_red_alu: too many mismatches)
+   * - M013
+     - red_alu (``tb_red_alu``)
+     - ``lmg_red_alu_word.sv:191``
+     - control
+     - invert_condition
+     - Old: ``if (bf16_nan(a_q1[14:0]) || bf16_nan(b_q1[14:0])) begin``
+
+       New: ``if (!(bf16_nan(a_q1[14:0]) || bf16_nan(b_q1[14:0]))) begin``
+
+       Result: **killed** (tb_red_alu: too many mismatches)
+   * - M014
+     - red_alu (``tb_red_alu``)
+     - ``lmg_red_fpadd.sv:232``
+     - datapath
+     - plus_minus
+     - Old: ``lead = shift_t'(AlignBits - 1 - i);``
+
+       New: ``lead = shift_t'(AlignBits + 1 - i);``
+
+       Result: **killed** (tb_red_alu: too many mismatches)
+   * - M015
+     - red_alu (``tb_red_alu``)
+     - ``lmg_red_fpadd.sv:75``
+     - datapath
+     - swap_ternary
+     - Old: ``assign diff = a_larger ? diff_ab : diff_ba;``
+
+       New: ``assign diff = a_larger ? diff_ba : diff_ab;``
+
+       Result: **killed** (tb_red_alu: too many mismatches)
+   * - M016
+     - replay (``tb_replay``)
+     - ``lmg_replay_nak_queue.sv:90``
+     - control
+     - swap_eq
+     - Old: ``if (rearm && entry_q[i].seq == op_seq) begin``
+
+       New: ``if (rearm && entry_q[i].seq != op_seq) begin``
+
+       Result: **killed** (tb_replay: third replay lost, timer: not drained after 6000 cycles (sent 1159 of 1159, pee)
+   * - M017
+     - replay (``tb_replay``)
+     - ``lmg_replay.sv:153``
+     - control
+     - and_or
+     - Old: ``assign resend_at_ack = replay_go && (replay_seq_q == ack_point_q);``
+
+       New: ``assign resend_at_ack = replay_go || (replay_seq_q == ack_point_q);``
+
+       Result: **killed** (tb_replay: third replay lost, timer: not drained after 6000 cycles (sent 1159 of 1159, pee)
+   * - M018
+     - replay (``tb_replay``)
+     - ``lmg_replay_nak_queue.sv:101``
+     - datapath
+     - const_off_by_one
+     - Old: ``entry_d[i] = '0;``
+
+       New: ``entry_d[i] = '1;``
+
+       Result: **killed** (lmg_replay_nak_queue: entry 1 out of order)
+   * - M019
+     - replay (``tb_replay``)
+     - ``lmg_replay.sv:246``
+     - datapath
+     - and_or
+     - Old: ``send_header.data         = replay_go || new_go;``
+
+       New: ``send_header.data         = replay_go && new_go;``
+
+       Result: **killed** (tb_replay: null flit carries descriptors or slots)
+   * - M020
+     - rx_order (``tb_rx_order``)
+     - ``lmg_rx_unpack.sv:167``
+     - control
+     - const_off_by_one
+     - Old: ``out_count      <= '0;``
+
+       New: ``out_count      <= '1;``
+
+       Result: **killed** (lmg_rx_unpack: more granules placed than slots)
+   * - M021
+     - rx_order (``tb_rx_order``)
+     - ``lmg_rx_deliver.sv:59``
+     - control
+     - drop_not
+     - Old: ``assign load   = (!out_valid_q || m_axis_rsp.tready) && (busy_q ? beat_valid[vc_q] : pick_valid);``
+
+       New: ``assign load   = (out_valid_q || m_axis_rsp.tready) && (busy_q ? beat_valid[vc_q] : pick_valid);``
+
+       Result: **killed** (lmg_rx_deliver: m_axis beat changed before TREADY)
+   * - M022
+     - rx_order (``tb_rx_order``)
+     - ``lmg_rx_buffer.sv:279``
+     - control
+     - drop_not
+     - Old: ``(!spans_row1 || avail[!rp_row[0]] || last_found);``
+
+       New: ``(spans_row1 || avail[!rp_row[0]] || last_found);``
+
+       Result: **killed** ([17260] message 4934 granule 5 data mismatch)
+   * - M023
+     - rx_order (``tb_rx_order``)
+     - ``lmg_rx_reorder.sv:83``
+     - datapath
+     - const_off_by_one
+     - Old: ``body          = '0;``
+
+       New: ``body          = '1;``
+
+       Result: **equivalent** (eqy)
+   * - M024
+     - rx_order (``tb_rx_order``)
+     - ``lmg_rx_deliver.sv:52``
+     - datapath
+     - plus_minus
+     - Old: ``pick       = VcBits'(32'(next_q) + n);``
+
+       New: ``pick       = VcBits'(32'(next_q) - n);``
+
+       Result: **killed** (lmg_rx_buffer: beat taken while not valid)
+   * - M025
+     - rx_order (``tb_rx_order``)
+     - ``lmg_rx_deliver.sv:70``
+     - datapath
+     - const_off_by_one
+     - Old: ``masked_data[k]  = granule_keep[k] ? beat_data[select][k] : '0;``
+
+       New: ``masked_data[k]  = granule_keep[k] ? beat_data[select][k] : '1;``
+
+       Result: **killed** (new test case; [34] message 0 unused granule 2 not zero)
+   * - M026
+     - tx_pack (``tb_tx_pack``)
+     - ``lmg_tx_arbiter.sv:163``
+     - control
+     - invert_condition
+     - Old: ``end else if (absorb) begin``
+
+       New: ``end else if (!(absorb)) begin``
+
+       Result: **killed** (tb_tx_pack failed: VC 0 message of 1 granules matches no expected message)
+   * - M027
+     - tx_pack (``tb_tx_pack``)
+     - ``lmg_tx_ingress.sv:154``
+     - control
+     - swap_ternary
+     - Old: ``stream_d   = s_axis_req.tlast ? StreamIdle : StreamExcess;``
+
+       New: ``stream_d   = s_axis_req.tlast ? StreamExcess : StreamIdle;``
+
+       Result: **killed** (tb_tx_pack failed: events keep 0 over 0 framing 1, expected 0 0 0)
+   * - M028
+     - tx_pack (``tb_tx_pack``)
+     - ``lmg_tx_gearbox.sv:138``
+     - control
+     - const_off_by_one
+     - Old: ``next_seq_q   <= '0;``
+
+       New: ``next_seq_q   <= '1;``
+
+       Result: **killed** ('assert' failed)
+   * - M029
+     - tx_pack (``tb_tx_pack``)
+     - ``lmg_tx_arbiter.sv:88``
+     - datapath
+     - const_off_by_one
+     - Old: ``left_d  = left_q - 1'b1;``
+
+       New: ``left_d  = left_q - 1'b0;``
+
+       Result: **killed** (new test case; tb_tx_pack failed: VC 0 kept the turn for 8 messages against a weight of 2)
+   * - M030
+     - tx_pack (``tb_tx_pack``)
+     - ``lmg_tx_ingress.sv:85``
+     - datapath
+     - swap_operands
+     - Old: ``aligned[g*GranuleBytes+:GranuleBytes] = (g < int'(beat_count)) ? '1 : '0;``
+
+       New: ``aligned[g*GranuleBytes+:GranuleBytes] = (int'(beat_count) < g) ? '1 : '0;``
+
+       Result: **killed** (tb_tx_pack failed: events keep 1 over 0 framing 0, expected 0 0 0)
+
+Summary of the last run of all 30 rows: 27 killed, 2 proved equivalent by eqy (M010, M023),
+1 waived (M011), 0 survived, 0 no-build, 0 timed out. M025 and M029 survived the first run and
+are killed by the test cases added for them. The ``tx_pack`` rows were run again after the
+transmit VC queues grew by one beat, with the same results.
+
+The last run of all 30 rows took 854 seconds with ``JOBS=6`` on an 8-core machine shared with
+other builds. The proof of M023 was stopped in that run to give eqy eight jobs, and M023 was then
+run again alone, which took 1,677 seconds. Its proof covers 4,374 partitions, against about one
+minute for M010. A unit test build takes 40 to 250 seconds (``tb_red_alu`` is the slowest).
+In the first run, under much heavier load, six builds passed the old limit of 1,200 seconds and
+were run again, which is why ``BUILD_TIMEOUT`` now defaults to one hour.

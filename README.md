@@ -50,14 +50,18 @@ cryptography) are installed into `build/venv` by `make venv`.
 The test command is:
 
 ```
-make lint elab test
+make ci
 ```
+
+It runs, in stages that bound memory use, the targets below.
 
 `make lint` runs Verilator `-Wall` and slang on every shipped build, `make elab` reads each
 build with Yosys and fails on any latch, combinational loop, undriven or multiply driven net,
 and `make test` runs every unit and top-level test on fixed seeds and prints `N passed, N
-failed`. `make model` runs the protocol models with rumur (outside CI). `.ci/run` installs
-what these need and runs the test command.
+failed`. `make mutants` plants each of the deliberate test bugs of `dv/mutants/mutants.tsv`
+in its own copy of the RTL and checks that its unit test catches it. `make model` runs the
+protocol models with rumur, and `make synth` and `make pnr` run the ASAP7 flow, all three
+outside CI. `.ci/run` installs what the checks need and runs the test command.
 
 ## Measured results
 
