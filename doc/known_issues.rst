@@ -5,13 +5,31 @@ Each line is a test that fails, a target that is missed or a feature that is not
 with its reason. Tests listed in ``dv/known_failing.txt`` run in ``make test`` and are reported
 there without failing the run.
 
+Missed targets and failing tests
+--------------------------------
+
+* Goodput at a post-FEC flit error rate of 1e-2 on mixed VCs is 93.4% of error-free (target
+  95%), measured by ``make test`` (top test ``goodput`` in the link and default builds). One VC
+  at full rate reaches 98.8%. A backlog in the reorder RAM after a replay hole drains only in
+  slots without arriving data, so under full load it shrinks the 256-flit window. No attempt to
+  change this has been made yet.
+* The top-level tests of the security build were written after the rest of the suite, and
+  their results are recorded in the test plan. A failing one is listed in
+  ``dv/known_failing.txt``.
+* The security receive path queues flits that wait for keystream (16 entries) and drains the
+  queue only in flit slots without a good data flit. A long run of waits at full rate can
+  overflow it, which an assertion flags.
+
 Features not built yet
 ----------------------
 
-* Coverage, formal and the CI stage that runs them are not set up. The requirements add them
-  once every unit runs at the top level.
-* Timing at 480 MHz on ASAP7 has been checked only for the units listed in the synthesis
-  document. The rest is pipelined by design and not yet measured.
+* Coverage and formal proofs, and the CI stage that runs them. The requirements add them once
+  every unit runs at the top level.
+* ``make synth`` of the whole tile has not completed. Units synthesized and timed at 480 MHz
+  on ASAP7 (``lmg_crc``, ``lmg_fec`` encoder, ``lmg_replay``) meet setup at both corners. The
+  others are pipelined by design and not yet measured. ``make pnr`` has not reached a routed
+  layout.
+* Gate-level simulation of the synthesized netlist in Icarus is not set up.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
@@ -22,7 +40,15 @@ Weaknesses found by reasoning or probes
 * Messages held in the reorder RAM when a link is re-initialized are dropped without a
   ``lost_message`` count.
 * A receive buffer presents a message only when it is complete, so a re-initialization never
-  ends a message already in delivery with the error bit. The rule is kept in the specification
-  for a future cut-through buffer.
+  ends a message already in delivery with the error bit.
+* A NAK can still go out in a resync header, and a NAK never directly follows another NAK
+  header. Both differ from the protocol model's rule 6 and cost performance only.
 * Training has no time-out, so a port without a peer stays in training. Mask it from the result
   multicast with ``PORT_MASK``.
+* The transmit path of the security unit adds two cycles, not one, because the tag must be in
+  the flit when lmg_replay takes it.
+* Mutant M011 is waived: it only delays lane lock by a few cycles after a bubble. Proving mutant
+  M023 equivalent with eqy takes about 26 minutes, so ``make ci`` runs longer than the
+  half-hour aim.
+* The mutant table was drawn and run before it was committed. Only its waiver column has
+  changed since the draw.
