@@ -43,7 +43,8 @@ Class                         Role
                               route of results to the reduction model.
 ``lmg_red_model``             Contributions, rank-ordered results and result order per port.
 ``lmg_latency_probe``         Cycle stamps for the latency test.
-``lmg_iv_tracker``            (key, IV) reuse check for the security build.
+``lmg_iv_tracker``            Ciphertext of every (key, IV) pair in the security build, so
+                              a pair that carries two ciphertexts fails.
 ============================= ==================================================================
 
 Channel model
@@ -85,7 +86,13 @@ ranks. It also checks the CRC-64/XZ code against a bitwise Python version and th
 0x995DC9BBDF1939FA. It writes the vectors to ``build/top_<cfg>/ref_vectors.txt``, and the test
 ``ref_selfcheck`` replays them through the SystemVerilog model.
 
-AES-GCM is not modelled yet. ``lmg_sec_model`` and ``lmg_iv_tracker`` mark where it goes.
+``dv/top/lmg_ref_aes.c`` holds AES-256 (FIPS-197) and GCM (NIST SP 800-38D) for the security
+build. The vector script checks it against the FIPS-197 AES-256 example, against the
+cryptography package's AES on 64 random blocks and its AESGCM on 320 random keys, IVs, AADs
+(0 to 64 bytes) and plaintexts (0 to 256 bytes). It also builds 48 data flits sealed by
+AESGCM from the IV, AAD and slot layout of the interface specification (section Flit
+protection), one in four with a flipped bit. ``ref_selfcheck`` replays both sets through the
+DPI functions ``lmg_ref_gcm_seal`` and ``lmg_ref_flit_open``.
 
 Running the tests
 -----------------
@@ -111,8 +118,15 @@ plusargs are ``+vectors=FILE`` (``ref_selfcheck``), ``+flits=N`` (``gbn_1e3``, d
 Before traffic, every test resets both tiles, waits for ``STATUS.link_state`` to read active on
 every port of both tiles, and, for reduction tests, writes ``PORT_CTRL.engine_mode`` on every
 port of B (enable off, then on, so that training tells A). A test that needs the reduction
-engine fails with a message in the link build, and every test fails in the security build
-until keys can be loaded.
+engine fails with a message in the link build.
+
+In the security build the testbench loads keys once the links are active, because the
+re-initialization of a fresh link clears every key slot. For each port it draws a random
+256-bit key and 32-bit salt per direction, writes them to receive slot 0 of the receiving tile,
+waits for ``LOAD`` to read valid, then does the same for transmit slot 0 of the sending tile and
+writes ``CTRL`` to select slot 0. After a core reset of either tile, the next wait for active
+links first expects every slot of both tiles to read as cleared and then loads fresh keys on
+both sides. A wait after a retrain expects the keys to be still valid.
 
 Tests
 -----
@@ -239,10 +253,38 @@ Test                         What it checks                                     
 Security build
 ~~~~~~~~~~~~~~
 
-``sec_reset_rekey`` (review row 7) is listed for the security build. It cannot run until the
-security window's key registers are specified and the AES-GCM reference exists, so it fails
-with that reason. The channel monitor already feeds every data flit to ``lmg_iv_tracker``,
-which fails when one key slot and one extended sequence carry two different ciphertexts.
+Every test of the default build also runs in the security build, where the channel monitor
+checks each data flit that a tile sends, before the channel damages it:
+
+* The extended sequence is rebuilt from the 10-bit sequence as the value nearest to the
+  highest one sent, and it restarts at 0 when keys are loaded after a re-initialization. A
+  new data flit must take the next extended sequence.
+* The flit is opened with the reference under the key that the testbench loaded for its key
+  slot, with the IV and AAD of the interface specification. The tag must verify, and
+  descriptor 13 must be zero.
+* ``lmg_iv_tracker`` keeps the ciphertext digest of every (key, salt, extended sequence). A
+  replay or a rewind must resend the same ciphertext, and no pair may carry two.
+* The plaintext of new flits is reassembled into messages from the descriptors. A data
+  message must equal the granules that its source sent (a cut message only up to its cut),
+  a contribution must equal the model's block, and a result must equal the model's rank-order
+  sum.
+* After a core reset, once the monitor relocks on the returning link, only null flits may pass
+  until the testbench has loaded the new transmit key.
+
+============================ ================================================== ================
+Test                         Stimulus and check                                 Covers
+============================ ================================================== ================
+``sec_reset_rekey``          Core reset of A with traffic on every port and VC  Review row 7
+                             in both directions. After the links return, the
+                             testbench holds the keys back for 3,000 cycles
+                             with traffic queued. It checks that every slot
+                             of both tiles reads cleared, that only null
+                             flits pass in that time, that B reports keys
+                             cleared in ``IRQ_STATUS``, that messages taken
+                             after the re-initialization arrive whole, that
+                             no (key, IV) pair repeats, and that
+                             ``TAG_ERRORS`` stays 0
+============================ ================================================== ================
 
 Cover points
 ------------

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Reduction and CRC reference vectors for the top-level testbench."""
+"""Reduction, CRC and AES-GCM reference vectors for the top-level testbench."""
 
 import ctypes
 import os
@@ -10,6 +10,8 @@ import sys
 import ml_dtypes
 import numpy as np
 import softfloatpy as sf
+from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
+from cryptography.hazmat.primitives.ciphers.aead import AESGCM
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -24,15 +26,103 @@ SEED = 20240611
 def build_dpi(outdir):
     """Compile the DPI reference as a shared library and load it."""
     lib = os.path.join(outdir, "lmg_ref_dpi.so")
-    src = os.path.join(HERE, "lmg_ref_dpi.c")
-    subprocess.run(["gcc", "-O2", "-shared", "-fPIC", "-DLMG_REF_STANDALONE", "-o", lib, src,
+    sources = [os.path.join(HERE, "lmg_ref_dpi.c"), os.path.join(HERE, "lmg_ref_aes.c")]
+    subprocess.run(["gcc", "-O2", "-shared", "-fPIC", "-DLMG_REF_STANDALONE", "-o", lib, *sources,
                     "-lm"], check=True)
     dll = ctypes.CDLL(lib)
     dll.lmg_ref_op32.restype = ctypes.c_uint32
     dll.lmg_ref_op32.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_uint32, ctypes.c_uint32]
     dll.lmg_ref_crc64_bytes.restype = ctypes.c_uint64
     dll.lmg_ref_crc64_bytes.argtypes = [ctypes.c_char_p, ctypes.c_int]
+    dll.lmg_ref_aes256_block.restype = None
+    dll.lmg_ref_aes256_block.argtypes = [ctypes.c_char_p, ctypes.c_char_p, ctypes.c_char_p]
+    dll.lmg_ref_gcm_seal_bytes.restype = None
+    dll.lmg_ref_gcm_seal_bytes.argtypes = [ctypes.c_char_p, ctypes.c_char_p, ctypes.c_char_p,
+                                           ctypes.c_int, ctypes.c_char_p, ctypes.c_int,
+                                           ctypes.c_char_p, ctypes.c_char_p]
     return dll
+
+
+def le_hex(data):
+    """Bytes as one hex number with byte 0 lowest, as the testbench packs them."""
+    return bytes(reversed(data)).hex() if data else "0"
+
+
+def dpi_aes_block(dll, key, block):
+    out = ctypes.create_string_buffer(16)
+    dll.lmg_ref_aes256_block(key, block, out)
+    return out.raw
+
+
+def dpi_gcm_seal(dll, key, iv, aad, plain):
+    ct = ctypes.create_string_buffer(max(len(plain), 1))
+    tag = ctypes.create_string_buffer(16)
+    dll.lmg_ref_gcm_seal_bytes(key, iv, aad, len(aad), plain, len(plain), ct, tag)
+    return ct.raw[:len(plain)], tag.raw
+
+
+def seal_flit(rng, key, salt, ext_seq, key_slot):
+    """A data flit sealed by the flit protection rules, and its plaintext copy."""
+    header = bytearray(rng.getrandbits(8) for _ in range(6))
+    header[1] = (header[1] & 0xF3) | 0x04 | (key_slot << 3)
+    desc = bytes(rng.getrandbits(8) for _ in range(10))
+    plain = bytes(rng.getrandbits(8) for _ in range(208))
+    iv = salt + ext_seq.to_bytes(8, "big")
+    aad = ext_seq.to_bytes(8, "big") + bytes([key_slot]) + desc
+    sealed = AESGCM(key).encrypt(iv, plain, aad)
+    tail = bytes(rng.getrandbits(8) for _ in range(16))
+    flit = bytes(header) + desc + sealed[:208] + sealed[208:] + tail
+    clear = bytes(header) + desc + plain + sealed[208:] + tail
+    return flit, clear
+
+
+def aes_vectors(dll, rng, lines):
+    """AES-256 and GCM from the DPI code against the cryptography package."""
+    mismatches = 0
+    key = bytes(range(32))
+    block = bytes.fromhex("00112233445566778899aabbccddeeff")
+    if dpi_aes_block(dll, key, block).hex() != "8ea2b7ca516745bfeafc49904b496089":
+        print("MISMATCH AES-256 known answer")
+        mismatches += 1
+    for _ in range(64):
+        key = rng.randbytes(32)
+        block = rng.randbytes(16)
+        ecb = Cipher(algorithms.AES(key), modes.ECB()).encryptor()
+        if dpi_aes_block(dll, key, block) != ecb.update(block) + ecb.finalize():
+            mismatches += 1
+    gcm_cases = 320
+    for index in range(gcm_cases):
+        key = rng.randbytes(32)
+        iv = rng.randbytes(12)
+        aad = rng.randbytes(rng.choice([0, 1, 15, 16, 17, 19, rng.randint(0, 64)]))
+        plain = rng.randbytes(rng.choice([0, 1, 16, 31, 208, 256, rng.randint(0, 256)]))
+        sealed = AESGCM(key).encrypt(iv, plain, aad)
+        ct, tag = dpi_gcm_seal(dll, key, iv, aad, plain)
+        if ct + tag != sealed:
+            mismatches += 1
+            if mismatches <= 20:
+                print(f"MISMATCH gcm case {index}: aad {len(aad)} plain {len(plain)} bytes")
+        lines.append("G {} {} {} {} {} {} {} {}".format(
+            le_hex(key), le_hex(iv), len(aad), le_hex(aad), len(plain), le_hex(plain),
+            le_hex(sealed[:len(plain)]), le_hex(sealed[len(plain):])))
+    flit_cases = 48
+    for index in range(flit_cases):
+        key = rng.randbytes(32)
+        salt = rng.randbytes(4)
+        ext_seq = rng.choice([0, 1, 1023, 1024, rng.getrandbits(20), rng.getrandbits(64)])
+        key_slot = rng.randint(0, 1)
+        flit, clear = seal_flit(rng, key, salt, ext_seq, key_slot)
+        good = 1
+        if index % 4 == 3:
+            flipped = bytearray(flit)
+            flipped[rng.choice([6, 15, 16, 100, 223, 224, 239])] ^= 1 << rng.randrange(8)
+            flit = bytes(flipped)
+            good = 0
+        lines.append("F {} {} {:x} {} {} {} {}".format(le_hex(key), le_hex(salt), ext_seq, key_slot,
+                                                       le_hex(flit), le_hex(clear), good))
+    print(f"gen_ref_vectors: AES-256 block checks 65, {gcm_cases} GCM vectors, {flit_cases} "
+          f"sealed flits, {mismatches} mismatches")
+    return mismatches
 
 
 def is_nan_bits(value, width):
@@ -239,6 +329,7 @@ def main():
             good = 0
         lines.append("C {} {}".format(bytes(reversed(flit)).hex(), good))
     print("gen_ref_vectors: 32 CRC vectors")
+    mismatches += aes_vectors(dll, rng, lines)
 
     path = os.path.join(outdir, "ref_vectors.txt")
     with open(path, "w", encoding="ascii") as handle:

@@ -18,6 +18,26 @@ package lmg_tb_pkg;
     input int nbytes
   );
 
+  // AES-256-GCM reference in C
+  import "DPI-C" function void lmg_ref_gcm_seal(
+    input bit [255:0] key,
+    input bit [95:0] iv,
+    input bit [511:0] aad,
+    input int aad_len,
+    input bit [FlitBits-1:0] pt,
+    input int pt_len,
+    output bit [FlitBits-1:0] ct,
+    output bit [127:0] tag
+  );
+  import "DPI-C" function int lmg_ref_flit_open(
+    input bit [255:0] key,
+    input int unsigned salt,
+    input longint unsigned ext_seq,
+    input int key_slot,
+    input bit [FlitBits-1:0] flit,
+    output bit [FlitBits-1:0] plain
+  );
+
   typedef logic [GranuleBits-1:0] granule_t;
   typedef granule_t granule_q_t[$];
   typedef logic [BlockBits-1:0] block_t;
@@ -489,6 +509,8 @@ package lmg_tb_pkg;
     longint truncated;
     longint progress;
     longint granules[NumStreams];
+    bit track_wire;
+    lmg_msg wire_msgs[longint unsigned];
 
     function int stream(int tile, int port, int vc);
       return (tile * NumPorts + port) * NumVcs + vc;
@@ -497,6 +519,7 @@ package lmg_tb_pkg;
     function void accepted(lmg_msg m, longint cyc);
       m.accept_cycle = cyc;
       if (lossy) m.strict = 1'b0;
+      if (track_wire && m.payload.size() > 0 && m.payload[0][127:112] == MsgMagic) wire_msgs[msg_key(m.payload[0])] = m;
       if (m.kind == MsgData) expect_q[stream(1 - m.src_tile, m.port, int'(m.vc))].push_back(m);
       progress++;
     endfunction
@@ -931,27 +954,26 @@ package lmg_tb_pkg;
     logic        flipped;
   } lmg_flit_rec_t;
 
-  // (key, IV) reuse check for the security build
+  // (key, IV) reuse check for the security build: one ciphertext per pair over the run
   class lmg_iv_tracker;
     longint unsigned used[string];
-    int key_generation[NumTiles][NumPorts];
+    longint pairs;
+    longint resends;
 
-    function void note(int tile, int port, bit key_slot, longint unsigned ext_seq,
+    function void note(string where, logic [255:0] key, logic [31:0] salt, longint unsigned ext_seq,
                        longint unsigned body_hash);
       string k;
-      k = $sformatf("%0d/%0d/%0d/%0d/%0d", tile, port, key_generation[tile][port], key_slot, ext_seq);
-      if (used.exists(k) && used[k] != body_hash) begin
-        lmg_tb_log::fail($sformatf("tile %0d port %0d: IV %0d under key slot %0d reused for other ciphertext",
-                                   tile, port, ext_seq, key_slot));
+      k = $sformatf("%064h/%08h/%016h", key, salt, ext_seq);
+      if (used.exists(k)) begin
+        if (used[k] != body_hash) begin
+          lmg_tb_log::fail($sformatf("%s: IV with extended sequence %0d reused under one key for other ciphertext",
+                                     where, ext_seq));
+        end
+        resends++;
+        return;
       end
       used[k] = body_hash;
-    endfunction
-  endclass
-
-  // AES-GCM reference, left for the security build
-  class lmg_sec_model;
-    function bit available();
-      return 1'b0;
+      pairs++;
     endfunction
   endclass
 
@@ -997,8 +1019,18 @@ package lmg_tb_pkg;
     lmg_flit_rec_t log[$];
     lmg_latency_probe probe;
     lmg_iv_tracker iv;
-    longint unsigned ext_epoch;
-    int last_data_seq;
+    lmg_scoreboard sb;
+    bit key_valid[2];
+    logic [255:0] key[2];
+    logic [31:0] salt[2];
+    longint ext_top;
+    int rekey_state;
+    longint rekey_nulls;
+    longint sealed_flits;
+    longint wire_messages;
+    bit wire_open;
+    lmg_vc_e wire_vc;
+    granule_q_t wire_g;
 
     function new(int tile_index, int port_index, longint unsigned seed);
       src_tile = tile_index;
@@ -1008,6 +1040,147 @@ package lmg_tb_pkg;
       delay = 16;
       burst_bytes = 4;
       max_extra = 8;
+      ext_top = -1;
+    endfunction
+
+    // Transmit key of the source tile as software loaded it; a new life restarts the sequence
+    function void load_key(bit slot, logic [255:0] new_key, logic [31:0] new_salt, bit new_life);
+      key[slot] = new_key;
+      salt[slot] = new_salt;
+      key_valid[slot] = 1'b1;
+      if (new_life) begin
+        ext_top = -1;
+        wire_open = 1'b0;
+        wire_g.delete();
+      end
+      rekey_state = 0;
+    endfunction
+
+    // Flits of the old life may still leave under the old key, but none after the relock until the reload
+    function void note_core_reset();
+      rekey_state = 1;
+    endfunction
+
+    // Extended sequence nearest to the highest one sent, since replays stay within the window
+    function longint ext_sequence(int seq);
+      longint e;
+      if (ext_top < 0) return longint'(seq);
+      e = (ext_top & ~longint'(1023)) | longint'(seq);
+      if (e > ext_top + 512) e -= 1024;
+      else if (e + 512 < ext_top) e += 1024;
+      return e;
+    endfunction
+
+    function string where(int seq, longint e);
+      return $sformatf("%s seq %0d (E %0d)", name, seq, e);
+    endfunction
+
+    // Compare one decrypted message with what the sources or the reduction model sent
+    function void wire_close(bit partial);
+      granule_t g0;
+      g0 = wire_g[0];
+      wire_messages++;
+      wire_open = 1'b0;
+      if (g0[127:112] == MsgMagic && sb.wire_msgs.exists(msg_key(g0))) begin
+        lmg_msg m;
+        granule_q_t want;
+        m = sb.wire_msgs[msg_key(g0)];
+        want = m.expected();
+        if (m.vc != wire_vc) lmg_tb_log::fail($sformatf("%s: %s decrypted on VC %0d", name, m.describe(), wire_vc));
+        foreach (wire_g[i]) begin
+          if (i >= want.size()) begin
+            if (!m.is_cut()) lmg_tb_log::fail($sformatf("%s: %s decrypted with %0d granules", name, m.describe(), wire_g.size()));
+            break;
+          end
+          if (wire_g[i] !== want[i]) begin
+            lmg_tb_log::fail($sformatf("%s: %s decrypted granule %0d %032h expected %032h", name, m.describe(), i,
+                                       wire_g[i], want[i]));
+          end
+        end
+        if (!partial && !m.is_cut() && wire_g.size() != want.size()) begin
+          lmg_tb_log::fail($sformatf("%s: %s ended after %0d granules", name, m.describe(), wire_g.size()));
+        end
+        if (!partial) sb.wire_msgs.delete(msg_key(g0));
+        return;
+      end
+      if (wire_vc == VcReduction && sb.red != null && wire_g.size() == RedMsgGranules) begin
+        lmg_red_header_t h;
+        int c;
+        h = lmg_red_header_t'(g0);
+        c = int'(h.context_id);
+        if (sb.red.ctx.exists(c) && !h.result &&
+            sb.red.blocks.exists(sb.red.key(c, int'(h.chunk), int'(h.rank)))) begin
+          granule_q_t want;
+          want = sb.red.contribution(c, int'(h.chunk), int'(h.rank));
+          foreach (want[i]) begin
+            if (wire_g[i] !== want[i]) begin
+              lmg_tb_log::fail($sformatf("%s: contribution context %0d chunk %0d rank %0d decrypted granule %0d %032h expected %032h",
+                                         name, c, h.chunk, h.rank, i, wire_g[i], want[i]));
+            end
+          end
+          return;
+        end
+        if (sb.red.ctx.exists(c) && h.result && int'(h.chunk) < sb.red.ctx[c].chunks) begin
+          block_t want;
+          want = sb.red.expected_block(c, int'(h.chunk));
+          for (int i = 0; i < BlockBytes / GranuleBytes; i++) begin
+            if (wire_g[1+i] !== want[GranuleBits*i+:GranuleBits]) begin
+              lmg_tb_log::fail($sformatf("%s: result context %0d chunk %0d decrypted granule %0d %032h expected %032h",
+                                         name, c, h.chunk, 1 + i, wire_g[1+i], want[GranuleBits*i+:GranuleBits]));
+            end
+          end
+          return;
+        end
+      end
+      lmg_tb_log::fail($sformatf("%s: decrypted message of %0d granules on VC %0d matches nothing sent, first %032h",
+                                 name, wire_g.size(), wire_vc, g0));
+    endfunction
+
+    // Open a sealed data flit with the reference, check its tag, IV use and plaintext
+    function void check_sealed(logic [FlitBits-1:0] flit, lmg_header_t h, output bit [FlitBits-1:0] plain);
+      logic [FlitBits-1:0] body;
+      longint e;
+      bit fresh;
+      e = ext_sequence(int'(h.seq));
+      if (rekey_state == 2) begin
+        lmg_tb_log::fail($sformatf("%s: data flit after the re-initialization before new keys were loaded", where(int'(h.seq), e)));
+      end
+      if (!key_valid[h.key_slot]) lmg_tb_log::fail($sformatf("%s: data flit under key slot %0d, which holds no key", where(int'(h.seq), e), h.key_slot));
+      if (flit_desc(flit, TagSlot) != '0) lmg_tb_log::fail($sformatf("%s: descriptor 13 %0h not zero", where(int'(h.seq), e), flit_desc(flit, TagSlot)));
+      if (e < 0) lmg_tb_log::fail($sformatf("%s: sequence before the start of the link", where(int'(h.seq), e)));
+      fresh = e > ext_top;
+      if (fresh && e != ext_top + 1) lmg_tb_log::fail($sformatf("%s: new data flit after E %0d", where(int'(h.seq), e), ext_top));
+
+      // Same (key, IV) must carry the same ciphertext, a replay included
+      body = flit;
+      body[HeaderBytes*8-1:0] = '0;
+      iv.note(where(int'(h.seq), e), key[h.key_slot], salt[h.key_slot], longint'(e), lmg_ref_crc64(body, CrcOffset));
+
+      if (lmg_ref_flit_open(key[h.key_slot], int'(salt[h.key_slot]), longint'(e), int'(h.key_slot), flit, plain) == 0) begin
+        lmg_tb_log::fail($sformatf("%s: GCM tag does not verify under key slot %0d", where(int'(h.seq), e), h.key_slot));
+      end
+      sealed_flits++;
+      if (!fresh) return;
+      ext_top = e;
+
+      // Rebuild messages from the new flits only, a replay carries the same plaintext
+      for (int s = 0; s < TagSlot; s++) begin
+        lmg_desc_t d;
+        d = flit_desc(flit, s);
+        if (!d.valid) continue;
+        if (d.som) begin
+          if (wire_open) wire_close(1'b1);
+          wire_open = 1'b1;
+          wire_vc = d.vc;
+          wire_g.delete();
+        end else if (!wire_open) begin
+          lmg_tb_log::fail($sformatf("%s: slot %0d continues a message that never started", where(int'(h.seq), e), s));
+        end else if (d.vc != wire_vc) begin
+          lmg_tb_log::fail($sformatf("%s: slot %0d on VC %0d inside a message of VC %0d", where(int'(h.seq), e), s, d.vc, wire_vc));
+        end
+        wire_g.push_back(flit_slot(plain, s));
+        if (d.eom) wire_close(1'b0);
+      end
     endfunction
 
     function void reseed(longint unsigned seed);
@@ -1049,6 +1222,7 @@ package lmg_tb_pkg;
     function void record(logic [FlitBits-1:0] flit, longint c1, longint c2);
       lmg_header_t h;
       lmg_flit_rec_t rec;
+      bit [FlitBits-1:0] plain;
       h = flit_header(flit);
       flits++;
       if (h.data) data_flits++;
@@ -1067,23 +1241,16 @@ package lmg_tb_pkg;
         rec.flipped = cur_flip;
         log.push_back(rec);
       end
+      if (h.data && iv != null) check_sealed(flit, h, plain);
+      else plain = flit;
       if (h.data && probe != null && probe.enable) begin
         for (int s = 0; s < NumSlots; s++) begin
           lmg_desc_t d;
           d = flit_desc(flit, s);
-          if (d.valid && d.som) probe.note_flit(flit_slot(flit, s), c1, delay + extra[0]);
+          if (d.valid && d.som) probe.note_flit(flit_slot(plain, s), c1, delay + extra[0]);
         end
       end
-      if (h.data && iv != null) begin
-        logic [FlitBits-1:0] body;
-        int diff;
-        body = flit;
-        body[HeaderBytes*8-1:0] = '0;
-        diff = int'(h.seq) - last_data_seq;
-        if (diff < -512) ext_epoch++;
-        last_data_seq = int'(h.seq);
-        iv.note(src_tile, port, h.key_slot, (ext_epoch << SeqBits) | longint'(h.seq), lmg_ref_crc64(body, CrcOffset));
-      end
+      if (!h.data && rekey_state == 2) rekey_nulls++;
       cur_destroy = 1'b0;
       cur_flip = 1'b0;
     endfunction
@@ -1097,7 +1264,10 @@ package lmg_tb_pkg;
       half = in_data;
       if (have_prev && (!locked || expect_second)) begin
         if (lmg_ref_flit_ok({half, prev_half}) != 0) begin
-          if (!locked) lock_events++;
+          if (!locked) begin
+            lock_events++;
+            if (rekey_state == 1) rekey_state = 2;
+          end
           locked = 1'b1;
           record({half, prev_half}, prev_cycle, cyc);
         end else begin

@@ -47,6 +47,17 @@ module tb_top;
   localparam int RegRedCtx = 'h2000;
   localparam int CtxStride = 'h20;
   localparam int SecBase = 'h8000;
+  localparam int SecStride = 'h1000;
+  localparam int RegSecCtrl = 'h000;
+  localparam int RegSecStatus = 'h004;
+  localparam int RegSecTagErrors = 'h008;
+  localparam int RegSecIrqStatus = 'h00C;
+  localparam int RegSecSlot = 'h100;
+  localparam int SecSlotStride = 'h40;
+  localparam int RegSecSalt = 'h20;
+  localparam int RegSecLoad = 'h24;
+  localparam int SecTxSlot0 = 0;
+  localparam int SecRxSlot0 = 2;
   localparam logic [31:0] IdValue = 32'h4C4D_474C;
   localparam logic [31:0] CtrlEnable = 32'h1;
   localparam logic [31:0] CtrlEngine = 32'h4;
@@ -138,6 +149,11 @@ module tb_top;
   longint mid_stalls;
   bit test_done;
   int reset_cycles[NumTiles];
+  bit sec_keys_loaded;
+  bit sec_rekey_pending;
+  int sec_hold_cycles;
+  bit sec_strict_on_link;
+  longint sec_loads;
   localparam lmg_counter_e CntIdle[5] = '{CntNakSent, CntNakReceived, CntReplay, CntTimerExpiry, CntGoBackN};
 
   // Clocks
@@ -303,6 +319,8 @@ module tb_top;
 
   // Reset both domains of both tiles, with the channels configured while the links are down
   task automatic reset_all();
+    sec_keys_loaded = 1'b0;
+    sec_rekey_pending = 1'b0;
     rst_n <= '0;
     presetn <= '0;
     wait_cycles(20);
@@ -358,10 +376,132 @@ module tb_top;
       wait_cycles(200);
     end
     lmg_tb_log::info($sformatf("links active on ports %b after %0d cycles", ports, cycle - start));
+    if (TbCfg.EnableSec) sec_load_keys(ports);
   endtask
 
-  task automatic sec_load_keys();
-    lmg_tb_log::fail("security build: key registers of the security window are not specified and the AES-GCM reference is not built");
+  function automatic int sec_reg(int p, int offset);
+    return SecBase + SecStride * p + offset;
+  endfunction
+
+  function automatic int slot_reg(int p, int index, int offset);
+    return sec_reg(p, RegSecSlot + SecSlotStride * index + offset);
+  endfunction
+
+  // Stage a key and salt in slot index i of tile t port p and start its expansion
+  task automatic sec_write_slot(int t, int p, int index, logic [255:0] key, logic [31:0] salt);
+    for (int w = 0; w < 8; w++) begin
+      reg_write(t, slot_reg(p, index, 4 * w), {key[32*w+:8], key[32*w+8+:8], key[32*w+16+:8], key[32*w+24+:8]});
+    end
+    reg_write(t, slot_reg(p, index, RegSecSalt), {salt[7:0], salt[15:8], salt[23:16], salt[31:24]});
+    reg_write(t, slot_reg(p, index, RegSecLoad), 32'h1);
+  endtask
+
+  task automatic sec_wait_valid(int t, int p, int index);
+    logic [31:0] value;
+    longint start;
+    start = cycle;
+    forever begin
+      reg_read(t, slot_reg(p, index, RegSecLoad), value);
+      if (value[0] && !value[1]) break;
+      if (cycle - start > 5000) begin
+        lmg_tb_log::fail($sformatf("tile %s port %0d key slot %0d: LOAD reads %08h after %0d cycles",
+                                   tile_name(t), p, index, value, cycle - start));
+      end
+    end
+  endtask
+
+  // Fresh keys for both directions of port p: receive slots first, then transmit slot 0
+  task automatic sec_load_port(int p, bit new_life);
+    logic [255:0] key[NumTiles];
+    logic [31:0] salt[NumTiles];
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int w = 0; w < 8; w++) key[t][32*w+:32] = test_rng.word();
+      salt[t] = test_rng.word();
+    end
+    fork
+      begin
+        sec_write_slot(TileA, p, SecRxSlot0, key[TileB], salt[TileB]);
+        sec_wait_valid(TileA, p, SecRxSlot0);
+      end
+      begin
+        sec_write_slot(TileB, p, SecRxSlot0, key[TileA], salt[TileA]);
+        sec_wait_valid(TileB, p, SecRxSlot0);
+      end
+    join
+    for (int t = 0; t < NumTiles; t++) chan[t][p].load_key(1'b0, key[t], salt[t], new_life);
+    fork
+      begin
+        reg_write(TileA, sec_reg(p, RegSecCtrl), 32'h0);
+        sec_write_slot(TileA, p, SecTxSlot0, key[TileA], salt[TileA]);
+        sec_wait_valid(TileA, p, SecTxSlot0);
+      end
+      begin
+        reg_write(TileB, sec_reg(p, RegSecCtrl), 32'h0);
+        sec_write_slot(TileB, p, SecTxSlot0, key[TileB], salt[TileB]);
+        sec_wait_valid(TileB, p, SecTxSlot0);
+      end
+    join
+    sec_loads++;
+  endtask
+
+  // Keys for every active port once the links are up; after a core reset, every slot of both
+  // tiles must first read as cleared by the re-initialization
+  task automatic sec_load_keys(logic [NumPorts-1:0] ports);
+    logic [31:0] status;
+    bit new_life;
+    new_life = sec_rekey_pending || !sec_keys_loaded;
+    if (sec_rekey_pending) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          longint start;
+          if (!ports[p]) continue;
+          start = cycle;
+          forever begin
+            reg_read(t, sec_reg(p, RegSecStatus), status);
+            if (status[3:0] == 4'h0) break;
+            if (cycle - start > 4000) begin
+              lmg_tb_log::fail($sformatf("tile %s port %0d: key slots %b still valid after the re-initialization",
+                                         tile_name(t), p, status[3:0]));
+            end
+            wait_cycles(100);
+          end
+        end
+      end
+    end else if (sec_keys_loaded) begin
+      // A retrain keeps the keys
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (!ports[p]) continue;
+          reg_read(t, sec_reg(p, RegSecStatus), status);
+          if (status[SecTxSlot0] !== 1'b1 || status[SecRxSlot0] !== 1'b1) begin
+            lmg_tb_log::fail($sformatf("tile %s port %0d: key slots %b lost without a core reset",
+                                       tile_name(t), p, status[3:0]));
+          end
+        end
+      end
+      return;
+    end
+    // Messages taken after the re-initialization must arrive whole once the keys are in
+    if (sec_strict_on_link) begin
+      sb.lossy = 1'b0;
+      sec_strict_on_link = 1'b0;
+    end
+    if (sec_hold_cycles > 0) begin
+      lmg_tb_log::info($sformatf("security: links up without keys, holding %0d cycles", sec_hold_cycles));
+      wait_cycles(sec_hold_cycles);
+    end
+    for (int p = 0; p < NumPorts; p++) if (ports[p]) sec_load_port(p, new_life);
+    sec_keys_loaded = 1'b1;
+    sec_rekey_pending = 1'b0;
+    lmg_tb_log::info($sformatf("security: keys loaded on ports %b of both tiles", ports));
+  endtask
+
+  // Core reset of tile t: the re-initialization that follows clears the keys of both tiles
+  task automatic note_core_reset(int t);
+    if (!TbCfg.EnableSec) return;
+    sec_rekey_pending = 1'b1;
+    for (int u = 0; u < NumTiles; u++) for (int p = 0; p < NumPorts; p++) chan[u][p].note_core_reset();
+    lmg_tb_log::info($sformatf("security: core reset of tile %s, keys to be reloaded", tile_name(t)));
   endtask
 
   // Reset, set port modes and wait for every link
@@ -383,7 +523,10 @@ module tb_top;
         reg_write(TileB, port_reg(p, RegPortCtrl), CtrlEngine | CtrlEnable);
       end
     end
-    if (TbCfg.EnableSec) sec_load_keys();
+    if (TbCfg.EnableSec) begin
+      reg_read(TileA, RegBuild, build);
+      if (!build[1]) lmg_tb_log::fail("security build expected (BUILD bit 1 is 0)");
+    end
     wait_links(ports, timeout);
     if (red_topology) begin
       for (int p = 0; p < NumPorts; p++) begin
@@ -418,8 +561,27 @@ module tb_top;
                                sb.delivered, sb.lost, sb.truncated, red.results_checked));
   endtask
 
+  function automatic longint sealed_total();
+    longint n;
+    n = 0;
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) n += chan[t][p].sealed_flits;
+    return n;
+  endfunction
+
+  function automatic longint wire_total();
+    longint n;
+    n = 0;
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) n += chan[t][p].wire_messages;
+    return n;
+  endfunction
+
   task automatic finish_test();
     sb.final_check();
+    if (TbCfg.EnableSec) begin
+      lmg_tb_log::info($sformatf("security: %0d data flits opened and tag-checked, %0d messages decrypted and matched, %0d (key, IV) pairs, %0d identical resends, %0d key loads",
+                                 sealed_total(), wire_total(), iv.pairs, iv.resends, sec_loads));
+      if (sealed_total() == 0 && sb.delivered > 0) lmg_tb_log::fail("security: messages delivered but no sealed flit was checked");
+    end
     test_done = 1'b1;
     $display("PASS %s", test_name);
     $finish;
@@ -532,11 +694,15 @@ module tb_top;
     string line;
     int reductions;
     int crcs;
+    int gcms;
+    int flits;
     if (!$value$plusargs("vectors=%s", path)) lmg_tb_log::fail("ref_selfcheck: +vectors=FILE missing");
     fd = $fopen(path, "r");
     if (fd == 0) lmg_tb_log::fail($sformatf("ref_selfcheck: cannot open %s", path));
     reductions = 0;
     crcs = 0;
+    gcms = 0;
+    flits = 0;
     while ($fgets(line, fd) > 0) begin
       if (line.len() < 2) continue;
       if (line.getc(0) == "R") begin
@@ -567,13 +733,57 @@ module tb_top;
           lmg_tb_log::fail($sformatf("ref_selfcheck: CRC vector %0d judged %0d, expected %0d", crcs, lmg_ref_flit_ok(flit), good));
         end
         crcs++;
+      end else if (line.getc(0) == "G") begin
+        bit [255:0] key;
+        bit [95:0] nonce;
+        bit [511:0] aad;
+        bit [FlitBits-1:0] pt;
+        bit [FlitBits-1:0] ct_want;
+        bit [FlitBits-1:0] ct;
+        bit [127:0] tag_want;
+        bit [127:0] tag;
+        bit [FlitBits-1:0] mask;
+        int aad_len;
+        int pt_len;
+        if ($sscanf(line, "G %h %h %d %h %d %h %h %h", key, nonce, aad_len, aad, pt_len, pt, ct_want, tag_want) != 8) begin
+          lmg_tb_log::fail($sformatf("ref_selfcheck: bad line %s", line));
+        end
+        lmg_ref_gcm_seal(key, nonce, aad, aad_len, pt, pt_len, ct, tag);
+        mask = '0;
+        for (int i = 0; i < 8 * pt_len; i++) mask[i] = 1'b1;
+        if ((ct & mask) !== ct_want || tag !== tag_want) begin
+          lmg_tb_log::fail($sformatf("ref_selfcheck: GCM vector %0d (AAD %0d bytes, data %0d bytes): tag %032h expected %032h",
+                                     gcms, aad_len, pt_len, tag, tag_want));
+        end
+        gcms++;
+      end else if (line.getc(0) == "F") begin
+        bit [255:0] key;
+        bit [31:0] salt;
+        longint unsigned ext_seq;
+        int key_slot;
+        bit [FlitBits-1:0] flit;
+        bit [FlitBits-1:0] want;
+        bit [FlitBits-1:0] plain;
+        int good;
+        int ok;
+        if ($sscanf(line, "F %h %h %h %d %h %h %d", key, salt, ext_seq, key_slot, flit, want, good) != 7) begin
+          lmg_tb_log::fail($sformatf("ref_selfcheck: bad line %s", line));
+        end
+        ok = lmg_ref_flit_open(key, salt, ext_seq, key_slot, flit, plain);
+        if ((ok != 0) != (good != 0)) lmg_tb_log::fail($sformatf("ref_selfcheck: sealed flit %0d judged %0d, expected %0d", flits, ok, good));
+        if (good != 0 && plain !== want) lmg_tb_log::fail($sformatf("ref_selfcheck: sealed flit %0d decrypts to other plaintext", flits));
+        flits++;
       end else begin
         lmg_tb_log::fail($sformatf("ref_selfcheck: unparsed line %s", line));
       end
     end
     $fclose(fd);
-    if (reductions < 1000 || crcs < 16) lmg_tb_log::fail($sformatf("ref_selfcheck: only %0d reduction and %0d CRC vectors", reductions, crcs));
-    lmg_tb_log::info($sformatf("ref_selfcheck: %0d reduction vectors and %0d CRC vectors match", reductions, crcs));
+    if (reductions < 1000 || crcs < 16 || gcms < 256 || flits < 32) begin
+      lmg_tb_log::fail($sformatf("ref_selfcheck: only %0d reduction, %0d CRC, %0d GCM and %0d sealed-flit vectors",
+                                 reductions, crcs, gcms, flits));
+    end
+    lmg_tb_log::info($sformatf("ref_selfcheck: %0d reduction, %0d CRC, %0d GCM and %0d sealed-flit vectors match",
+                               reductions, crcs, gcms, flits));
     test_done = 1'b1;
     $display("PASS %s", test_name);
     $finish;
@@ -831,6 +1041,19 @@ module tb_top;
 
     // Counters count and clear
     wait_links('1, 40000);
+    if (TbCfg.EnableSec) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        reg_expect(t, sec_reg(1, RegSecStatus), 32'h5, 32'hF);
+        reg_expect(t, slot_reg(1, SecTxSlot0, RegSecLoad), 32'h1, 32'h3);
+        reg_expect(t, slot_reg(1, SecTxSlot0, 0), 32'h0);
+        reg_write(t, slot_reg(1, 1, RegSecSalt), 32'hC0DE_5A17);
+        reg_expect(t, slot_reg(1, 1, RegSecSalt), 32'hC0DE_5A17);
+        reg_expect(t, sec_reg(1, RegSecCtrl), 32'h0, 32'h1);
+        reg_expect(t, sec_reg(1, RegSecTagErrors), 32'h0);
+        apb[t].expect_error(1'b0, 16'(sec_reg(1, 'h018)));
+        apb[t].expect_error(1'b1, 16'(sec_reg(1, 'h200)));
+      end
+    end
     traffic_all(4, '1);
     wait_drain(20000);
     read_counter(TileA, 0, CntFlitSent, count_before);
@@ -1144,6 +1367,7 @@ module tb_top;
     lmg_tb_log::info("reset_core_mid_traffic: core reset of tile B");
     sb.make_lossy();
     rst_n[TileB] <= 1'b0;
+    note_core_reset(TileB);
     for (int p = 0; p < NumPorts; p++) src[TileB][p].flush();
     quiet_sinks(TileB, 1'b1);
     wait_cycles(60);
@@ -1174,6 +1398,7 @@ module tb_top;
     lmg_tb_log::info("reset_core_mid_message: core reset of tile A with s_axis and m_axis messages open");
     sb.make_lossy();
     rst_n[TileA] <= 1'b0;
+    note_core_reset(TileA);
     quiet_sinks(TileA, 1'b1);
     wait_cycles(60);
     rst_n[TileA] <= 1'b1;
@@ -1223,6 +1448,7 @@ module tb_top;
     // Core reset: the first access may see PSLVERR, a later one must not
     quiet_sinks(TileA, 1'b1);
     rst_n[TileA] <= 1'b0;
+    note_core_reset(TileA);
     wait_cycles(30);
     @(posedge pclk);
     rst_n[TileA] <= 1'b1;
@@ -1248,6 +1474,7 @@ module tb_top;
     quiet_sinks(TileB, 1'b1);
     presetn[TileB] <= 1'b0;
     rst_n[TileB] <= 1'b0;
+    note_core_reset(TileB);
     repeat (6) @(posedge pclk);
     presetn[TileB] <= 1'b1;
     rst_n[TileB] <= 1'b1;
@@ -1268,6 +1495,7 @@ module tb_top;
     reg_write(TileA, RegScratch, 32'h0000_0042);
     quiet_sinks(TileA, 1'b1);
     rst_n[TileA] <= 1'b0;
+    note_core_reset(TileA);
     wait_cycles(10);
     apb[TileA].expect_error(1'b0, 16'(RegId));
     apb[TileA].expect_error(1'b1, 16'(RegScratch));
@@ -1519,9 +1747,57 @@ module tb_top;
     finish_test();
   endtask
 
+  // Core reset of tile A in mid-traffic: only null flits until new keys, and no (key, IV) reuse
   task automatic test_sec_reset_rekey();
+    logic [31:0] value;
+    longint nulls;
+    longint pairs_before;
     if (!TbCfg.EnableSec) lmg_tb_log::fail("sec_reset_rekey: security not in this build");
+    set_channels(16, 0, 1'b0);
     bring_up(1'b0);
+    traffic_all(400, '1);
+    wait_cycles(3000);
+    pairs_before = iv.pairs;
+    lmg_tb_log::info($sformatf("sec_reset_rekey: %0d (key, IV) pairs used, core reset of tile A", pairs_before));
+    sb.make_lossy();
+    rst_n[TileA] <= 1'b0;
+    note_core_reset(TileA);
+    for (int p = 0; p < NumPorts; p++) src[TileA][p].flush();
+    quiet_sinks(TileA, 1'b1);
+    wait_cycles(60);
+    rst_n[TileA] <= 1'b1;
+    wait_cycles(2);
+    quiet_sinks(TileA, 1'b0);
+
+    // Queue traffic on both tiles so that a missing key gate would show as data flits
+    wait_cycles(100);
+    traffic_all(60, '1);
+    sec_hold_cycles = 3000;
+    sec_strict_on_link = 1'b1;
+    wait_links('1, 60000);
+    sec_hold_cycles = 0;
+    nulls = 0;
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) nulls += chan[t][p].rekey_nulls;
+    lmg_tb_log::info($sformatf("sec_reset_rekey: %0d null flits and no data flit between re-initialization and key load", nulls));
+    if (nulls == 0) lmg_tb_log::fail("sec_reset_rekey: no flit seen between the re-initialization and the key load");
+    for (int p = 0; p < NumPorts; p++) begin
+      reg_read(TileB, sec_reg(p, RegSecIrqStatus), value);
+      if (!value[2]) lmg_tb_log::fail($sformatf("sec_reset_rekey: tile B port %0d IRQ_STATUS %08h lacks keys cleared", p, value));
+    end
+    wait_cycles(500);
+    sb.lossy = 1'b0;
+    traffic_all(100, '1);
+    wait_drain(200000);
+    sb.drop_lossy();
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        reg_read(t, sec_reg(p, RegSecTagErrors), value);
+        if (value != 0) lmg_tb_log::fail($sformatf("sec_reset_rekey: tile %s port %0d TAG_ERRORS %0d", tile_name(t), p, value));
+      end
+    end
+    lmg_tb_log::info($sformatf("sec_reset_rekey: %0d (key, IV) pairs, %0d identical resends, %0d flits opened, %0d messages decrypted, %0d lost, %0d error-marked",
+                               iv.pairs, iv.resends, sealed_total(), wire_total(), sb.lost, sb.truncated));
+    if (iv.pairs <= pairs_before) lmg_tb_log::fail("sec_reset_rekey: no data flit after the new keys");
     finish_test();
   endtask
 
@@ -1549,6 +1825,7 @@ module tb_top;
     probe = new();
     iv = new();
     sb.red = red;
+    sb.track_wire = TbCfg.EnableSec;
     for (int t = 0; t < NumTiles; t++) begin
       for (int p = 0; p < NumPorts; p++) begin
         src[t][p] = new(t, p, seed * 1000 + longint'(t * 10 + p));
@@ -1559,6 +1836,7 @@ module tb_top;
         snk[t][p].probe = probe;
         chan[t][p] = new(t, p, seed * 3000 + longint'(t * 10 + p));
         chan[t][p].probe = probe;
+        chan[t][p].sb = sb;
         if (TbCfg.EnableSec) chan[t][p].iv = iv;
       end
     end

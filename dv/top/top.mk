@@ -19,7 +19,7 @@ TOP_RTL_LOCAL := $(TOP_RTL_PKGS) $(filter-out $(TOP_RTL_PKGS),$(wildcard rtl/*.s
 TOP_RTL_LIST := $(if $(TOP_RTL_F),$(TOP_RTL_F),$(TOP_BUILD)/rtl_local.f)
 
 TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/tb_top.sv
-TOP_DPI_SRC := dv/top/lmg_ref_dpi.c
+TOP_DPI_SRC := dv/top/lmg_ref_dpi.c dv/top/lmg_ref_aes.c
 
 TOP_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
   -DLMG_TB_CFG=$(TOP_PARAM_$(TOP_CFG)) --top-module tb_top -Mdir $(TOP_BUILD) -o Vtb_top \
