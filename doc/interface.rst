@@ -578,15 +578,16 @@ are big-endian.
    * - Tag (16 bytes)
      - Slot 13 (flit bytes 224 to 239), GCM tag byte 0 in flit byte 224
 
-The transmitter counts ``E`` from 0 after a re-initialization. The receiver rebuilds ``E`` from
+The transmitter restarts ``E`` at 0 after every re-initialization. The receiver rebuilds ``E`` from
 the 10-bit sequence, its release pointer and its own count of release wraps. A sequence less
 than 512 ahead of the release pointer belongs to the current or the next wrap, and one behind it
 to the current or the previous wrap. Null flits are not sealed. A flit that fails its tag, or
 that names a receive slot that is not valid, is dropped like a CRC failure and counted in
 ``TAG_ERRORS`` and the port's ``tag_error`` counter, and the link replays it.
 
-To load a key, write the eight key words and the salt of the slot, then write 1 to its ``LOAD``
-register. The slot reads as not valid until expansion ends, about 60 cycles later. Load the
+Load keys after the link first goes active, because the re-initialization that brings a
+fresh link up clears every key slot. To load a key, write the eight key words and the salt of
+the slot, then write 1 to its ``LOAD`` register. The slot reads as not valid until expansion ends, about 60 cycles later. Load the
 receive keys before the peer sends under them. You may rewrite a transmit slot only while it
 is not selected and ``STATUS`` shows it free. A re-initialization of the link, sent or
 received, clears every slot of the port in both directions, and the port then sends only null

@@ -13,12 +13,17 @@ Missed targets and failing tests
   at full rate reaches 98.8%. A backlog in the reorder RAM after a replay hole drains only in
   slots without arriving data, so under full load it shrinks the 256-flit window. No attempt to
   change this has been made yet.
-* The top-level tests of the security build were written after the rest of the suite, and
-  their results are recorded in the test plan. A failing one is listed in
-  ``dv/known_failing.txt``.
-* The security receive path queues flits that wait for keystream (16 entries) and drains the
-  queue only in flit slots without a good data flit. A long run of waits at full rate can
-  overflow it, which an assertion flags.
+* Security build: nine top-level tests that destroy flits (``replay_random``,
+  ``acknak_loss``, ``burst12``, ``burst40``, ``nak_latency``, ``retrain_mid_replay``,
+  ``goodput``, ``red_error_seeds``, ``red_throughput``) stop on the assertion for the receive
+  queue of the security unit. Flits that wait for keystream (a replay that is not the oldest
+  hole) queue there, and the 16-entry queue drains only in flit slots without a good data
+  flit, so it overflows under replays at full rate. The receive side needs keystream for more
+  than two sequences ahead, or a deeper queue in RAM.
+* Security build: in ``axis_rules`` a message cut by a start beat is never delivered, and the
+  cycle watchdog ends the test. The default and link builds deliver it with the error bit.
+* Security build: ``latency`` had a fault in its probe, which read ciphertext. The probe is
+  fixed and has not been rerun, so the security build latencies are not measured yet.
 
 Features not built yet
 ----------------------

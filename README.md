@@ -67,7 +67,7 @@ outside CI. `.ci/run` installs what the checks need and runs the test command.
 
 Targets are those of the requirements. Figures come from the top-level tests of `make test`
 (two tiles back to back, channel delay 16 cycles each way, seed 1) in the default and link
-builds. The security build has not been measured yet. See `doc/known_issues.rst` for what is
+builds. The security build has not been measured yet (see the known issues). See `doc/known_issues.rst` for what is
 not met.
 
 | Figure | Target | Measured | Make target (test) |
