@@ -116,12 +116,17 @@ pnr-%:
 mutants: $(BUILD)/venv/.done
 	JOBS=$(JOBS) dv/mutants/run.sh
 
-# Everything CI runs, in stages that bound memory use
+# Everything CI runs, in stages that bound memory use. Elaboration of the security build takes
+# the longest, so it runs beside the builds and tests and is waited for at the end.
 ci: $(BUILD)/venv/.done
 	@status=0; \
-	$(MAKE) -k -j3 lint elab || status=1; \
+	$(MAKE) -k -j3 lint elab-default elab-link || status=1; \
+	( $(MAKE) elab-sec > $(BUILD)/elab_sec.out 2>&1; echo $$? > $(BUILD)/elab_sec.rc ) & \
 	$(MAKE) -k -j4 unit-bins || status=1; \
-	$(MAKE) -k -j2 top-bins || status=1; \
+	$(MAKE) -k top-bins || status=1; \
 	$(MAKE) test || status=1; \
 	$(MAKE) mutants || status=1; \
+	wait; \
+	cat $(BUILD)/elab_sec.out; \
+	[ "$$(cat $(BUILD)/elab_sec.rc 2>/dev/null)" = 0 ] || { echo "elab: sec build failed"; status=1; }; \
 	exit $$status
