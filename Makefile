@@ -114,7 +114,7 @@ pnr-%:
 # Mutant runs, each planted in its own copy under build/mutants
 .PHONY: mutants ci
 mutants: $(BUILD)/venv/.done
-	JOBS=$(JOBS) dv/mutants/run.sh
+	JOBS=$(JOBS) VERILATOR_SIM='$(VERILATOR_SIM)' RUN_SEED='$(RUN_SEED)' dv/mutants/run.sh
 
 # Everything CI runs, in stages that bound memory use. Elaboration of the security build takes
 # the longest, so it runs beside the builds and tests and is waited for at the end.

@@ -9,10 +9,10 @@ jobs=${JOBS:-4}
 python=${PYTHON:-build/venv/bin/python}
 export BUILD_TIMEOUT=${BUILD_TIMEOUT:-3600}
 export RUN_TIMEOUT=${RUN_TIMEOUT:-300}
-export VERILATOR_SIM="verilator --binary --timing --assert -Wall -Wno-fatal \
-  --x-initial unique --x-assign unique -O2 --output-split 20000 \
-  -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET"
-export RUN_SEED="+verilator+rand+reset+2 +verilator+seed+1"
+# Build and run flags come from the Makefile, so mutants are built exactly like the unit tests
+: "${VERILATOR_SIM:?run through make mutants, which sets VERILATOR_SIM}"
+: "${RUN_SEED:?run through make mutants, which sets RUN_SEED}"
+export VERILATOR_SIM RUN_SEED
 export root out table python
 start_time=$SECONDS
 
