@@ -262,6 +262,65 @@ module lmg_red_gate
   assert property (@(posedge clk) disable iff (!rst_n)
     commit |-> $countones(pick_member) == int'(ctx_ranks[pick_context_q]))
   else $error("lmg_red_gate: rank ports of context %0d are not distinct", pick_context_q);
+
+  // Every rank port is read at its next slot from a free bank
+  for (genvar r = 0; r < MaxRanks; r++) begin : g_check_rank
+    a_read_every_rank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      commit && (3'(r) < ctx_ranks[pick_context_q]) |-> rd_valid[ctx_port[pick_context_q][r]])
+    else $error("lmg_red_gate: rank %0d of context %0d not read", r, pick_context_q);
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check_port
+    a_read_next_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid[p] |-> commit && !bank_busy[p][rd_slot[p][0]] &&
+      (rd_slot[p] == slot_base[pick_context_q][p] + issue_offset[pick_context_q][p]))
+    else $error("lmg_red_gate: port %0d read at the wrong slot or a busy bank", p);
+  end
+
+  // Operands of each commit, in rank order, two cycles later
+  logic                               check_read_q;
+  logic                               check_issue_q;
+  logic [MaxRanks-1:0][RankBits-1:0]  check_port_q;
+  logic [2:0]                         check_ranks_q;
+  logic [ContextBits-1:0]             check_read_context_q;
+  logic [ContextBits-1:0]             check_issue_context_q;
+  logic [MaxRanks-1:0][BlockBits-1:0] check_operand_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_read_q  <= 1'b0;
+      check_issue_q <= 1'b0;
+    end else begin
+      check_read_q  <= commit;
+      check_issue_q <= check_read_q && !rewind;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit) begin
+      check_port_q         <= ctx_port[pick_context_q];
+      check_ranks_q        <= ctx_ranks[pick_context_q];
+      check_read_context_q <= ContextBits'(pick_context_q);
+    end
+    if (check_read_q) begin
+      for (int r = 0; r < MaxRanks; r++) begin
+        check_operand_q[r] <= (3'(r) < check_ranks_q) ? rd_row[check_port_q[r]][BlockBits-1:0] : '0;
+      end
+      check_issue_context_q <= check_read_context_q;
+    end
+  end
+
+  a_issue_follows_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) alu_req.valid == check_issue_q)
+  else $error("lmg_red_gate: ALU request without a commit two cycles before");
+
+  a_operands_in_rank_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_req.valid |-> (alu_req.operand == check_operand_q) &&
+    (alu_req.tag.context_id == check_issue_context_q))
+  else $error("lmg_red_gate: operands of context %0d out of rank order", alu_req.tag.context_id);
 `endif
 
 endmodule

@@ -487,6 +487,29 @@ module lmg_replay
                    replay_go && !replay_gbn_q |->
                    replay_count_q[index_t'(replay_seq_q)] < count_t'(MaxReplays))
   else $error("lmg_replay: selective replay past %0d", MaxReplays);
+
+  // A new flit never overwrites the slot of an unacknowledged one
+  a_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ram_write |-> seq_t'(new_flit.seq - ack_point_q) < seq_t'(WindowFlits))
+  else $error("lmg_replay: flit %0d written over an unacknowledged slot", new_flit.seq);
+
+  // A replay sends an unacknowledged flit, from the slot read for it in the cycle before
+  a_replay_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   replay_go |-> seq_t'(replay_seq_q - ack_point_q) < outstanding)
+  else $error("lmg_replay: replay of acknowledged flit %0d", replay_seq_q);
+
+  a_replay_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   replay_go |-> $past(ram_read) && !$past(ram_write) &&
+                                 ($past(ram_addr) == index_t'(replay_seq_q)))
+  else $error("lmg_replay: replay of %0d without a read of its slot", replay_seq_q);
+
+  // The NAK queue takes no insert while full
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) op_insert |-> !queue_full && !op_hit)
+  else $error("lmg_replay: NAK queue insert while full or as a duplicate");
 `endif
 
 endmodule

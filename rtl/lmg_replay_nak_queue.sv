@@ -149,6 +149,54 @@ module lmg_replay_nak_queue
   // Never more than the queue depth
   assert property (@(posedge clk) disable iff (!rst_n) 32'(used) <= NakQueueDepth)
   else $error("lmg_replay_nak_queue: over %0d entries", NakQueueDepth);
+
+  // No sequence held twice
+  for (genvar i = 0; i < NakQueueDepth; i++) begin : g_unique
+    for (genvar j = i + 1; j < NakQueueDepth; j++) begin : g_pair
+      a_no_duplicate :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       !(entry_q[i].valid && entry_q[j].valid && (entry_q[i].seq == entry_q[j].seq)))
+      else $error("lmg_replay_nak_queue: sequence %0d in entries %0d and %0d", entry_q[i].seq, i, j);
+    end
+  end
+
+  // Every entry stays until the ACK passes it or the queue is cleared
+  logic [NakQueueDepth-1:0] keep_q;
+  seq_t                     keep_seq_q[NakQueueDepth];
+  logic [NakQueueDepth-1:0] kept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NakQueueDepth; i++) begin
+        keep_q[i] <= entry_q[i].valid && !clear && !(trim && (entry_offset[i] < trim_offset));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < NakQueueDepth; i++) begin
+      keep_seq_q[i] <= entry_q[i].seq;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < NakQueueDepth; i++) begin
+      kept[i] = 1'b0;
+      for (int unsigned j = 0; j < NakQueueDepth; j++) begin
+        if (entry_q[j].valid && (entry_q[j].seq == keep_seq_q[i])) begin
+          kept[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NakQueueDepth; i++) begin : g_kept
+    a_entry_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) keep_q[i] |-> kept[i])
+    else $error("lmg_replay_nak_queue: sequence %0d lost from the queue", keep_seq_q[i]);
+  end
 `endif
 
 endmodule

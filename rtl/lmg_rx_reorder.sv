@@ -286,6 +286,50 @@ module lmg_rx_reorder
   assert property (@(posedge clk) disable iff (!rst_n)
     nak_pending_q |-> !held_q[nak_seq_q[SlotBits-1:0]])
   else $error("lmg_rx_reorder: NAK offered for a held flit");
+
+  // Sequence of every stored flit and of the flit presented
+  logic [SeqBits-1:0] check_slot_seq  [WindowFlits];
+  logic [SeqBits-1:0] check_out_seq_q;
+  logic [SeqBits-1:0] check_delivered_q;
+
+  always_ff @(posedge clk) begin
+    if (store) begin
+      check_slot_seq[header.seq[SlotBits-1:0]] <= header.seq;
+    end
+    if (straight) begin
+      check_out_seq_q <= header.seq;
+    end else if (drain) begin
+      check_out_seq_q <= check_slot_seq[release_q[SlotBits-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_delivered_q <= '0;
+    end else if (reinit) begin
+      check_delivered_q <= '0;
+    end else if (out_valid) begin
+      check_delivered_q <= check_delivered_q + 1'b1;
+    end
+  end
+
+  // Delivery n after reset or re-initialization is sequence n
+  a_deliver_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> check_out_seq_q == check_delivered_q)
+  else $error("lmg_rx_reorder: sequence %0d delivered as delivery %0d", check_out_seq_q,
+              check_delivered_q);
+
+  a_release_counts_deliveries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_q == check_delivered_q + SeqBits'(out_valid))
+  else $error("lmg_rx_reorder: release does not match the deliveries");
+
+  // A held flit at release drains within three cycles
+  a_drain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (release_held && !drain && !reinit) [* 2] |=> drain || reinit)
+  else $error("lmg_rx_reorder: held flit at release not drained");
 `endif
 
 endmodule

@@ -78,6 +78,54 @@ module lmg_tx_credit
   endproperty
   a_credit_not_overrun :
   assert property (p_credit_not_overrun);
+
+  // Credit conserved per VC: the limit's advance is returned, every granule taken is spent
+  localparam logic [CreditBits-1:0] GrantLimit = CreditBits'(LmgCfgBuild.RxBufferGranules);
+
+  logic [NumVcs-1:0][CreditBits-1:0] credit_returned;
+  logic [NumVcs-1:0][CreditBits-1:0] credit_spent;
+  logic [NumVcs-1:0]                 ungated_q;
+
+  always_comb begin
+    for (int v = 0; v < NumVcs; v++) begin
+      credit_returned[v] = '0;
+      credit_spent[v]    = '0;
+      if (rx_ctl.valid && rx_ctl.header.credit_vc == v[1:0]) begin
+        credit_returned[v] = rx_ctl.header.credit_limit - limit_q[v];
+      end
+      if (consume && consume_vc == lmg_vc_e'(v)) begin
+        credit_spent[v] = CreditBits'(consume_count);
+      end
+    end
+  end
+
+  // Mark VC 2 once it is spent ungated, until the next re-initialization
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ungated_q <= '0;
+    end else if (reinit) begin
+      ungated_q <= '0;
+    end else if (consume && peer_engine_mode && consume_vc == VcReduction) begin
+      ungated_q[VcReduction] <= 1'b1;
+    end
+  end
+
+  for (genvar v = 0; v < NumVcs; v++) begin : g_credit
+    a_credit_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !reinit |=> available[v] ==
+                                 $past(CreditBits'(available[v] + credit_returned[v] - credit_spent[v])))
+    else $error("lmg_tx_credit: VC %0d credit not conserved", v);
+
+    a_credit_restart :
+    assert property (@(posedge clk) disable iff (!rst_n) reinit |=> available[v] == '0)
+    else $error("lmg_tx_credit: VC %0d credit left after re-initialization", v);
+
+    // Never negative and never over the peer's buffer
+    a_credit_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) !ungated_q[v] |-> available[v] <= GrantLimit)
+    else $error("lmg_tx_credit: VC %0d credit %0d outside 0 to %0d", v, available[v], GrantLimit);
+  end
 `endif
 
 endmodule

@@ -1,0 +1,167 @@
+// Formal harness of the receive reorder unit
+
+module lmg_formal_rx_reorder
+  import lmg_pkg::*;
+(
+  input logic         clk,
+  input logic         rst_n,
+  input lmg_rx_flit_t rx_flit,
+  input logic         reinit,
+  input logic         nak_taken
+);
+
+  lmg_flit_t          flit;
+  logic               out_valid;
+  lmg_body_t          out_body;
+  logic [SeqBits-1:0] release_seq;
+  logic               first_q = 1'b1;
+  logic               valid_q;
+  logic [SeqBits-1:0] delivered_q;
+
+  assign flit = lmg_flit_t'(rx_flit.data);
+
+  lmg_rx_reorder u_dut (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rx_flit      (rx_flit),
+    .reinit       (reinit),
+    .nak_taken    (nak_taken),
+    .out_valid    (out_valid),
+    .out_body     (out_body),
+    .nak_valid    (),
+    .nak_seq      (),
+    .release_seq  (release_seq),
+    .top_seq      (),
+    .hole_seq     (),
+    .flit_received(),
+    .duplicate    (),
+    .out_of_window(),
+    .nak_sent     ()
+  );
+
+  // Start in reset
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  assume property (@(posedge clk) !first_q || !rst_n);
+
+  // Flits arrive at most every other cycle
+  always_ff @(posedge clk) begin
+    valid_q <= rx_flit.valid;
+  end
+
+  assume property (@(posedge clk) !(valid_q && rx_flit.valid));
+
+  // Slot 0 of every flit carries its sequence, with the mark bit clear
+  assume property (@(posedge clk) flit.slots_low[0][SeqBits:0] == {1'b0, flit.header.seq});
+
+  // Count deliveries since reset or re-initialization
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delivered_q <= '0;
+    end else if (reinit) begin
+      delivered_q <= '0;
+    end else if (out_valid) begin
+      delivered_q <= delivered_q + 1'b1;
+    end
+  end
+
+  // Delivery n carries sequence n, unless it was read from an untracked RAM word
+  assert property (@(posedge clk)
+    !out_valid || out_body.slots[0][SeqBits] || (out_body.slots[0][SeqBits-1:0] == delivered_q));
+
+  // The ACK point counts every delivery, the one on out_valid included
+  assert property (@(posedge clk) !rst_n || (release_seq == delivered_q + SeqBits'(out_valid)));
+
+  // A held flit at release drains within three cycles
+  logic [1:0] blocked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q <= '0;
+    end else if (u_dut.release_held && !u_dut.drain && !reinit) begin
+      blocked_q <= blocked_q + 1'b1;
+    end else begin
+      blocked_q <= '0;
+    end
+  end
+
+  assert property (@(posedge clk)
+    !rst_n || !u_dut.release_held || reinit || u_dut.drain || (blocked_q < 2'd2));
+
+  // Strengthen the induction with the state behind each delivery
+  logic [WindowBits-1:0] tracked_addr;
+  logic [   SeqBits:0]   tracked_word;
+  logic [   SeqBits-1:0] tracked_offset;
+  logic [   SeqBits:0]   last_released;
+
+  assign tracked_addr   = u_dut.u_reorder_ram.tracked_addr_q;
+  assign tracked_word   = u_dut.u_reorder_ram.tracked_word_q[SeqBits:0];
+  assign tracked_offset = tracked_word[SeqBits-1:0] - release_seq;
+  assign last_released  = {1'b0, release_seq - 1'b1};
+
+  assert property (@(posedge clk)
+    !(u_dut.present_q && u_dut.straight_q) ||
+    (u_dut.straight_body_q.slots[0][SeqBits:0] == last_released));
+
+  assert property (@(posedge clk)
+    !(u_dut.present_q && !u_dut.straight_q) || u_dut.ram_rdata.slots[0][SeqBits] ||
+    (u_dut.ram_rdata.slots[0][SeqBits:0] == last_released));
+
+  assert property (@(posedge clk)
+    !u_dut.held_q[tracked_addr] ||
+    (!tracked_word[SeqBits] && (tracked_word[WindowBits-1:0] == tracked_addr) &&
+     (tracked_offset < SeqBits'(WindowFlits))));
+
+endmodule
+
+// Reorder RAM abstraction
+//
+// Only the word at one free constant address is stored. A read of any other word returns free
+// data with the mark bit (word bit SeqBits) set, so the harness checks exactly the deliveries
+// that come through the tracked word or the straight path. Every address is covered because the
+// tracked address is free.
+module lmg_ram_1p #(
+  parameter int unsigned Depth = 256,
+  parameter int unsigned Width = 64,
+  localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic                clk,
+  input  logic                req,
+  input  logic                we,
+  input  logic [AddrBits-1:0] addr,
+  input  logic [   Width-1:0] wdata,
+  output logic [   Width-1:0] rdata
+);
+
+  localparam int unsigned MarkBit = lmg_pkg::SeqBits;
+
+  (* anyseq *) logic [Width-1:0] other_word;
+  logic [AddrBits-1:0] tracked_addr_q;
+  logic [   Width-1:0] tracked_word_q;
+  logic [   Width-1:0] marked_word;
+
+  // Hold the tracked address from its free initial value
+  always_ff @(posedge clk) begin
+    tracked_addr_q <= tracked_addr_q;
+  end
+
+  always_comb begin
+    marked_word          = other_word;
+    marked_word[MarkBit] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (req && we && (addr == tracked_addr_q)) begin
+      tracked_word_q <= wdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req && !we) begin
+      rdata <= (addr == tracked_addr_q) ? tracked_word_q : marked_word;
+    end
+  end
+
+endmodule
