@@ -100,45 +100,64 @@ uint32_t lmg_ref_op32(int fmt, int op, uint32_t a, uint32_t b) {
 }
 
 /* CRC-64/XZ: ECMA-182 polynomial reflected, init and final XOR all ones */
-static uint64_t crc_table[256];
+static uint64_t crc_table[8][256];
 static int crc_ready;
 
+/* Table k holds the CRC of byte i followed by k zero bytes, for eight bytes per step */
 static void crc_init(void) {
   const uint64_t poly = 0xC96C5795D7870F42ull;
   for (int i = 0; i < 256; i++) {
     uint64_t c = (uint64_t)i;
     for (int k = 0; k < 8; k++) c = (c & 1) ? (c >> 1) ^ poly : c >> 1;
-    crc_table[i] = c;
+    crc_table[0][i] = c;
+  }
+  for (int k = 1; k < 8; k++) {
+    for (int i = 0; i < 256; i++) {
+      uint64_t c = crc_table[k - 1][i];
+      crc_table[k][i] = crc_table[0][c & 0xFF] ^ (c >> 8);
+    }
   }
   crc_ready = 1;
 }
 
+static uint64_t crc_step8(uint64_t c) {
+  return crc_table[7][c & 0xFF] ^ crc_table[6][(c >> 8) & 0xFF] ^ crc_table[5][(c >> 16) & 0xFF] ^
+         crc_table[4][(c >> 24) & 0xFF] ^ crc_table[3][(c >> 32) & 0xFF] ^
+         crc_table[2][(c >> 40) & 0xFF] ^ crc_table[1][(c >> 48) & 0xFF] ^ crc_table[0][c >> 56];
+}
+
+static uint64_t crc_step1(uint64_t c, uint8_t byte) { return crc_table[0][(c ^ byte) & 0xFF] ^ (c >> 8); }
+
 uint64_t lmg_ref_crc64_bytes(const uint8_t* data, int nbytes) {
   uint64_t c = ~0ull;
+  int i = 0;
   if (!crc_ready) crc_init();
-  for (int i = 0; i < nbytes; i++) c = crc_table[(c ^ data[i]) & 0xFF] ^ (c >> 8);
+  for (; i + 8 <= nbytes; i += 8) {
+    uint64_t w = 0;
+    for (int b = 7; b >= 0; b--) w = (w << 8) | data[i + b];
+    c = crc_step8(c ^ w);
+  }
+  for (; i < nbytes; i++) c = crc_step1(c, data[i]);
   return ~c;
 }
 
-static void unpack_bytes(const svBitVecVal* v, uint8_t* out, int nbytes) {
-  for (int i = 0; i < nbytes; i++) out[i] = (uint8_t)(v[i / 4] >> (8 * (i % 4)));
+/* Byte i of a flit is in bits 8*(i%4) of word i/4, so two words make eight bytes */
+static uint64_t crc64_words(const svBitVecVal* v, int nbytes) {
+  uint64_t c = ~0ull;
+  int i = 0;
+  if (!crc_ready) crc_init();
+  for (; i + 8 <= nbytes; i += 8) c = crc_step8(c ^ (((uint64_t)v[i / 4 + 1] << 32) | (uint64_t)v[i / 4]));
+  for (; i < nbytes; i++) c = crc_step1(c, (uint8_t)(v[i / 4] >> (8 * (i % 4))));
+  return ~c;
 }
 
 /* CRC over the first nbytes of a 2,048-bit flit, byte 0 in bits 7:0 */
-uint64_t lmg_ref_crc64(const svBitVecVal* flit, int nbytes) {
-  uint8_t bytes[256];
-  unpack_bytes(flit, bytes, nbytes);
-  return lmg_ref_crc64_bytes(bytes, nbytes);
-}
+uint64_t lmg_ref_crc64(const svBitVecVal* flit, int nbytes) { return crc64_words(flit, nbytes); }
 
 /* Nonzero when bytes 240..247 hold the CRC of bytes 0..239, little-endian */
 int lmg_ref_flit_ok(const svBitVecVal* flit) {
-  uint8_t bytes[256];
-  uint64_t crc, stored = 0;
-  unpack_bytes(flit, bytes, 256);
-  crc = lmg_ref_crc64_bytes(bytes, 240);
-  for (int i = 7; i >= 0; i--) stored = (stored << 8) | bytes[240 + i];
-  return crc == stored;
+  uint64_t stored = ((uint64_t)flit[61] << 32) | (uint64_t)flit[60];
+  return crc64_words(flit, 240) == stored;
 }
 
 #ifdef __cplusplus

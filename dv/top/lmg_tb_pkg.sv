@@ -853,11 +853,10 @@ package lmg_tb_pkg;
     endfunction
 
     function int keep_granules(logic [BeatBytes-1:0] keep);
+      logic [BeatBytes-1:0] ones;
+      ones = '1;
       for (int k = 1; k <= BeatGranules; k++) begin
-        logic [BeatBytes-1:0] pattern;
-        pattern = '0;
-        for (int b = 0; b < k * GranuleBytes; b++) pattern[b] = 1'b1;
-        if (keep == pattern) return k;
+        if (keep == (ones >> (BeatBytes - k * GranuleBytes))) return k;
       end
       return -1;
     endfunction
