@@ -9,9 +9,11 @@ BUILDS       := default link sec
 UNITS        := $(sort $(notdir $(wildcard dv/unit/*)))
 PY_PACKAGES  := galois reedsolo numpy ml-dtypes softfloatpy cryptography
 
-VERILATOR_SIM := verilator --binary --timing --assert -Wall -Wno-fatal \
+# Every test binary counts line, branch and user coverage for make coverage
+COVERAGE_VFLAGS := --coverage-line --coverage-user
+VERILATOR_SIM := dv/verilate.sh 2 --assert -Wall -Wno-fatal \
                  --x-initial unique --x-assign unique -O2 --output-split 20000 \
-                 -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET --build-jobs 2
+                 -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET $(COVERAGE_VFLAGS)
 RUN_SEED     := +verilator+rand+reset+2 +verilator+seed+1
 
 # Share compiled objects between testbench builds and mutant copies. Verilator's makefiles put
@@ -95,6 +97,17 @@ test-run: test-list
 test: unit-bins top-bins
 	@$(MAKE) --no-print-directory test-run
 
+# Coverage of every shipped build from the data that the tests of the whole list wrote. It
+# writes the list again only to know which tests to expect, and builds and runs nothing.
+COVERAGE_BUILDS ?= $(BUILDS)
+.PHONY: coverage
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	@$(MAKE) --no-print-directory test-list TEST_UNITS='$(UNITS)' TEST_BUILDS='$(BUILDS)' \
+	  TEST_LIST=$(BUILD)/coverage/tests.list
+	python3 dv/coverage.py $(BUILD)/coverage/tests.list $(BUILD)/logs $(BUILD)/coverage \
+	  $(COVERAGE_BUILDS)
+
 # Protocol models, outside CI
 model:
 	dv/model/run.sh
@@ -102,7 +115,6 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-FORCE:
 
 # Physical flow on ASAP7, outside CI
 FLOW_HOME ?= /opt/orfs/flow
@@ -130,6 +142,11 @@ pnr-%:
 .PHONY: mutants ci
 mutants: $(BUILD)/venv/.done
 	JOBS=$(JOBS) VERILATOR_SIM='$(VERILATOR_SIM)' RUN_SEED='$(RUN_SEED)' dv/mutants/run.sh
+
+# Proofs at small sizes with SymbiYosys
+.PHONY: formal
+formal:
+	dv/formal/run.sh $(BUILD)/formal $(JOBS)
 
 # Everything CI runs, in stages that bound memory use, with the time of each stage
 ci: $(BUILD)/venv/.done

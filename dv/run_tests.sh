@@ -5,7 +5,8 @@
 # Each line of LIST_FILE is "name command...". A test passes when its command exits 0 and its
 # log holds the line "PASS <something>". Tests named in dv/known_failing.txt are reported but
 # do not fail the run. With --summary nothing is run, and the results already in LOG_DIR of
-# the tests in LIST_FILE are summarized.
+# the tests in LIST_FILE are summarized. Every test writes its coverage data to
+# LOG_DIR/<name>.dat for make coverage.
 set -u
 run=1
 if [ "${1:-}" = --summary ]; then
@@ -23,8 +24,16 @@ run_one() {
   local name=$1
   shift
   local log=$logs/$name.log
+  local data=$logs/$name.dat
   local start=$SECONDS
-  if timeout "${TEST_TIMEOUT:-900}" bash -c "$*" >"$log" 2>&1 && grep -q '^PASS ' "$log"; then
+
+  # Remove the data of an earlier run, because a test that stops early writes none
+  rm -f "$data"
+
+  # The wall-clock limit only catches a hung run. The testbench's cycle watchdog judges progress,
+  # and gbn_1e3 takes over 12 minutes with coverage on a loaded machine.
+  if timeout "${TEST_TIMEOUT:-1800}" bash -c "$* +verilator+coverage+file+$data" >"$log" 2>&1 &&
+    grep -q '^PASS ' "$log"; then
     echo "$name PASS $((SECONDS - start))s" >"$logs/$name.status"
   else
     echo "$name FAIL $((SECONDS - start))s" >"$logs/$name.status"

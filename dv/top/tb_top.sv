@@ -127,6 +127,17 @@ module tb_top;
     .irq(irq[TileB])
   );
 
+  // Covergroups of every tile
+  bind lmg_tile lmg_tb_cover #(
+    .Cfg(Cfg),
+    .axis_req_t(lmg_axis_req_t),
+    .axis_rsp_t(lmg_axis_rsp_t)
+  ) u_cover (
+    .clk(clk),
+    .m_axis_req(m_axis_req),
+    .m_axis_rsp(m_axis_rsp)
+  );
+
   // Testbench components
   lmg_axis_source src[NumTiles][NumPorts];
   lmg_axis_sink snk[NumTiles][NumPorts];
@@ -176,6 +187,11 @@ module tb_top;
     logic [NumVcs-1:0] mvr;
     logic [NumLanes-1:0][LaneBits-1:0] lane_data;
     logic [NumLanes-1:0] lane_valid;
+    lmg_axis_req_t [NumPorts-1:0] s_axis_next[NumTiles];
+    lmg_axis_rsp_t [NumPorts-1:0] m_axis_next[NumTiles];
+    logic [NumPorts-1:0][NumVcs-1:0] m_vc_next[NumTiles];
+    logic [NumPorts-1:0][NumLanes-1:0][LaneBits-1:0] lane_data_next[NumTiles];
+    logic [NumPorts-1:0][NumLanes-1:0] lane_valid_next[NumTiles];
     if (tb_ready) begin
       cycle++;
       for (int t = 0; t < NumTiles; t++) begin
@@ -196,15 +212,24 @@ module tb_top;
             end
           end
           src[t][p].step(cycle, s_vc_ready[t][p], s_axis_rsp[t][p], sreq);
-          s_axis_req[t][p] <= sreq;
+          s_axis_next[t][p] = sreq;
           snk[t][p].step(cycle, rst_n[t] === 1'b1, m_axis_req[t][p], mrsp, mvr);
-          m_axis_rsp[t][p] <= mrsp;
-          m_vc_ready[t][p] <= mvr;
+          m_axis_next[t][p] = mrsp;
+          m_vc_next[t][p] = mvr;
           chan[t][p].step(cycle, tx_lane_data[t][p], tx_lane_valid[t][p], lane_data, lane_valid);
-          rx_lane_data[1-t][p] <= lane_data;
-          rx_lane_valid[1-t][p] <= lane_valid;
+          lane_data_next[1-t][p] = lane_data;
+          lane_valid_next[1-t][p] = lane_valid;
         end
       end
+
+      // Every port is driven on every edge, so each array is updated whole. Verilator queues an
+      // indexed nonblocking write to an unpacked array and merges it under a mask, which is slow
+      // at these widths.
+      s_axis_req <= s_axis_next;
+      m_axis_rsp <= m_axis_next;
+      m_vc_ready <= m_vc_next;
+      rx_lane_data <= lane_data_next;
+      rx_lane_valid <= lane_valid_next;
 
       // Watchdog: progress while work is outstanding, and the run budget
       if (cycle % 64 == 0) begin

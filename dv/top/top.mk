@@ -1,12 +1,12 @@
 # Lamongan-LL top-level testbench
 
 TOP_CFG ?= $(or $(CFG),default)
-TOP_BUILD := build/top_$(TOP_CFG)
+TOP_BUILD := $(or $(BUILD),build)/top_$(TOP_CFG)
 TOP_SEED ?= 1
 TOP_GBN_FLITS ?= 200000
 TOP_TIMEOUT ?= 900
-TOP_PYTHON ?= build/venv/bin/python
-TOP_VERILATOR ?= verilator
+TOP_PYTHON ?= $(or $(BUILD),build)/venv/bin/python
+TOP_VERILATOR ?= dv/verilate.sh
 
 TOP_PARAM_default := LmgCfgDefault
 TOP_PARAM_link := LmgCfgLink
@@ -18,18 +18,18 @@ TOP_RTL_PKGS := rtl/lmg_pkg.sv $(filter-out rtl/lmg_pkg.sv,$(wildcard rtl/*_pkg.
 TOP_RTL_LOCAL := $(TOP_RTL_PKGS) $(filter-out $(TOP_RTL_PKGS),$(wildcard rtl/*.sv))
 TOP_RTL_LIST := $(if $(TOP_RTL_F),$(TOP_RTL_F),$(TOP_BUILD)/rtl_local.f)
 
-TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/tb_top.sv
+TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/lmg_tb_cover.sv dv/top/tb_top.sv
 TOP_DPI_SRC := dv/top/lmg_ref_dpi.c dv/top/lmg_ref_aes.c
 
 # Compile the reduction lane and the AES pipeline once for all their instances. Verilator 5.052
-# leaves a block's library off the link line of a --binary build, so each is named here.
+# leaves a block's library off the link line of the testbench, so each is named here.
 TOP_HIER_default := --hierarchical dv/lmg_hier.vlt -LDFLAGS Vlmg_red_lane/liblmg_red_lane.a
 TOP_HIER_sec := $(TOP_HIER_default) -LDFLAGS Vlmg_sec_aes_pipe/liblmg_sec_aes_pipe.a
 
 TOP_JOBS ?= 0
-TOP_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
+TOP_VFLAGS := --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
   -DLMG_TB_CFG=$(TOP_PARAM_$(TOP_CFG)) --top-module tb_top -Mdir $(TOP_BUILD) -o Vtb_top \
-  -j $(TOP_JOBS) -MAKEFLAGS OPT_FAST=-O1 $(TOP_HIER_$(TOP_CFG))
+  $(TOP_HIER_$(TOP_CFG)) $(COVERAGE_VFLAGS)
 
 # Tests of each build; the reduction tests need the engine, sec_reset_rekey needs security
 TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles latency axis_rules regs \
@@ -57,7 +57,7 @@ $(TOP_BUILD)/rtl_local.f: $(TOP_RTL_LOCAL)
 
 $(TOP_BUILD)/Vtb_top: $(TOP_RTL_LIST) $(TOP_RTL_LOCAL) $(TOP_TB_SRC) $(TOP_DPI_SRC) dv/lmg_hier.vlt
 	@mkdir -p $(TOP_BUILD)
-	$(TOP_VERILATOR) $(TOP_VFLAGS) -f $(TOP_RTL_LIST) $(TOP_TB_SRC) $(abspath $(TOP_DPI_SRC)) \
+	$(TOP_VERILATOR) $(TOP_JOBS) OPT_FAST=-O1 $(TOP_VFLAGS) -f $(TOP_RTL_LIST) $(TOP_TB_SRC) $(abspath $(TOP_DPI_SRC)) \
 	  > $(TOP_BUILD)/verilate.log 2>&1 || (tail -40 $(TOP_BUILD)/verilate.log; exit 1)
 	@echo "top: built $@ ($(TOP_CFG))"
 
@@ -73,6 +73,7 @@ top-run-%: $(TOP_BUILD)/Vtb_top $(TOP_BUILD)/ref_vectors.txt
 	@echo "top: running $* ($(TOP_CFG), seed $(TOP_SEED))"
 	@timeout $(TOP_TIMEOUT) $(TOP_BUILD)/Vtb_top +test=$* +seed=$(TOP_SEED) \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_ARGS_$*) \
+	  +verilator+coverage+file+$(TOP_BUILD)/$*.dat \
 	  > $(TOP_BUILD)/$*.log 2>&1; \
 	if grep -q "^PASS $*$$" $(TOP_BUILD)/$*.log; then echo "PASS $* ($(TOP_CFG))"; \
 	else echo "FAIL $* ($(TOP_CFG)): $$(grep -m1 -E 'ERROR|%Error|Assertion' $(TOP_BUILD)/$*.log || tail -1 $(TOP_BUILD)/$*.log)"; exit 1; fi
