@@ -22,14 +22,23 @@ Missed targets and failing tests
   than two sequences ahead, or a deeper queue in RAM.
 * Security build: in ``axis_rules`` a message cut by a start beat is never delivered, and the
   cycle watchdog ends the test. The default and link builds deliver it with the error bit.
-* Security build: ``latency`` had a fault in its probe, which read ciphertext. The probe is
-  fixed and has not been rerun, so the security build latencies are not measured yet.
+* Security build: receive latency is 19 to 25 cycles over 96 messages (target at most 22),
+  and transmit latency 12 to 13 cycles (target at most 14), measured by ``make test``
+  (``latency`` in the security build).
 
 Features not built yet
 ----------------------
 
-* Coverage and formal proofs, and the CI stage that runs them. The requirements add them once
-  every unit runs at the top level.
+* Cover points that no test reaches yet, listed as known coverage checks in
+  ``dv/known_failing.txt``: the go-back-N pass started by a timer expiry on a flit replayed
+  three times, both poison events of the reduction engine (a second residue error on one beat,
+  and a contribution with a bad checksum), and every key switch of the security build, because
+  no test writes data under key slot 1.
+* The standalone proof of the NAK queue (``nak_queue``) is undecided. k-induction with yices,
+  bitwuzla and boolector and abc pdr all ran past 5 minutes, and bounded runs stall at 5 to 6
+  cycles, too few to fill 8 entries. ``make formal`` runs it under a 120 s time-out and reports
+  it as known. Its no-overflow and no-duplicate-insert contract is proved inside
+  ``replay_keep``.
 * ``make synth`` of the whole tile has not completed. Units synthesized and timed at 480 MHz
   on ASAP7 (``lmg_crc``, ``lmg_fec`` encoder, ``lmg_replay``) meet setup at both corners. The
   others are pipelined by design and not yet measured. ``make pnr`` has not reached a routed
@@ -38,6 +47,39 @@ Features not built yet
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
+
+* The credit range assertion of ``lmg_tx_credit`` (``a_credit_in_range``) fires about 458 us
+  after a core reset, in the transmitter of port 3 of the tile that was reset: 3,555 granules
+  of VC 2 credit in the default build's ``reset_core_mid_traffic``, and 3,670 to 4,037
+  granules of VC 1 or VC 3 in the security build's ``reset_core_mid_traffic``,
+  ``reset_core_mid_message`` and ``sec_reset_rekey``, over the 2,048-granule buffer. The
+  link build passes these tests. The likely cause is that granules of messages that the peer
+  drops after its re-initialization are returned as freed credit, although the reset sender
+  never counted them. The cause is not confirmed, and the five tests are listed as known
+  failures. A credit above the buffer can overrun the peer's receive buffer.
+* The rank gate is proved at 1 and 32 contexts. At the shipped 256 contexts the proof did not
+  finish in 5 minutes, so that size is checked only by the SVA in simulation.
+* The receive ordering proof shows order, no gap, no repeat and a three-cycle drain bound at
+  ``release``. That every flit in the window is delivered in the end also depends on the
+  peer's replay and is not proved. The RAM macro path (``LMG_ASAP7_MACROS``) is not in the
+  proof.
+* The credit proof takes the arbiter's rules as assumptions (a message starts only on
+  ``start_ok``, stays on one VC and holds at most 32 granules). ``lmg_tx_arbiter`` itself is not
+  in the proof.
+* ``a_drain_bound`` uses ``[* 2]``. Verilator accepts it without a warning, and no failing run
+  has shown that Verilator checks it.
+* Coverage counts a point as hit when any instance hit it, so a miss in one port or one tile
+  does not show. A test that stops on an error writes no coverage data, so the known failing
+  tests add nothing to the figures. Expression coverage (``--coverage-expr``) is not collected.
+* Verilator 5.052 frees a covergroup whose handle is never read and then writes its bins with
+  stale values, which would count as hits. ``lmg_tb_cover`` reads every handle in a ``final``
+  block, and every new covergroup needs the same.
+* Verilator 5.052 writes the makefile of a hierarchical build with rules that name two targets
+  for one Verilator run, so a parallel ``--build`` runs the same block's Verilator twice at once
+  into one folder. The security unit testbench twice failed to link against an AES pipeline
+  library archived without all of its objects, which fits two runs writing one folder.
+  ``dv/verilate.sh`` verilates first, which Verilator does one block at a time, and only then
+  compiles in parallel.
 
 * A message cut at ``s_axis`` by a start beat travels without an end-of-message descriptor. The
   receiver closes it with the error bit only when the next message of the same VC starts or the

@@ -314,3 +314,219 @@ events: ``m_vc_ready`` toggling at a message start (``random_traffic``), message
 error-marked by a peer reset (``reset_core_mid_traffic``, which prints both counts), rank 0
 arriving last (``red_many_contexts``, ``red_rank0_last``), and the engine stalled by a full
 result queue (``red_port_mask``).
+
+Covergroups
+-----------
+
+``dv/top/lmg_tb_cover.sv`` holds the cover points of this plan as SystemVerilog covergroups.
+It is bound into every ``lmg_tile`` instance, so both tiles add to the same bins. It is the one
+part of the testbench that reads signals inside the tile, and it only reads them. Each group is
+sampled on the core clock edge of its event and never on idle cycles. The reduction groups exist
+only in builds with the engine, and the key switch group only in the security build, so no build
+carries a bin that it cannot hit.
+
+The counts reach the coverage data file of each test when the binary is built with
+``--coverage-user`` and run with ``+verilator+coverage+file+<path>``. Covergroup bins are the
+records of type ``covergroup``, and a cross bin carries ``cross=1``. A bin with a count of 0
+after merging the whole test list is a cover point that no test reaches.
+
+============================ ============================================= ==============================
+Covergroup                   Sampled at                                    Bins
+============================ ============================================= ==============================
+``cg_rx_header``             Every CRC-good flit header from the peer      Data and null, ACK and NAK,
+                                                                           resync clear and set, credit
+                                                                           VC 0 to 3, data or null by ACK
+                                                                           or NAK
+``cg_nak_queue``             Every NAK or timer operation on the NAK       Entries 0, 1, 2 to 7, 8 and
+                             queue                                         over, queue full
+``cg_go_back_n``             Every start of a go-back-N pass               NAK of a flit replayed three
+                                                                           times, timer expiry on such a
+                                                                           flit, ninth NAK, timer expiry
+                                                                           with a full queue, rewind at
+                                                                           the end of resync
+``cg_seq_wrap``              A new data flit with sequence 1023 sent, and  Transmit, receive
+                             flit 1023 released in order
+``cg_reorder``               Every data flit accepted into the reorder     Flits held 0, 1 to 15, 16 to
+                             window                                        127, 128 and over
+``cg_fec_position``          Every symbol that the FEC decoder corrects    Codeword 0 to 3 by symbol
+                                                                           ``k`` of byte ``4k + j``:
+                                                                           header and descriptors (0 to
+                                                                           3), first-half slots (4 to
+                                                                           31), second-half slots (32 to
+                                                                           59), CRC (60, 61), parity (62,
+                                                                           63)
+``cg_vc_mix``                The last beat of every message on ``m_axis``  VC 0 to 3 by length 1, 2 to 8,
+                                                                           9 to 31 and 32 granules
+``cg_red_result``            Every chunk that passes the result checks     FP32, BF16 and INT32 by sum,
+                             (engine builds)                               min and max by 2, 3 and 4
+                                                                           ranks
+``cg_red_recovery``          Every re-execution and every poisoned result  Re-execution after a residue
+                             (engine builds)                               error, poison after a second
+                                                                           failure, poison from a bad
+                                                                           contribution checksum
+``cg_key_switch``            Every data flit whose key slot differs from   Transmit and receive, each to
+                             the one before (security build)               slot 0 and to slot 1
+============================ ============================================= ==============================
+
+The reserved ACK type and ACK type none are left out of ``cg_rx_header``, because no transmitter
+sends them and a damaged header never passes the CRC.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on every ``dv/formal/*.sby`` file, each in its own folder
+under ``build/formal``, and passes only when every proof ends in PASS. A proof that is
+undecided or runs past its time-out fails. A proof listed as ``formal_<name>`` in
+``dv/known_failing.txt`` still runs, under a time-out of 120 s, and is reported as known.
+
+Each harness (``dv/formal/lmg_formal_<unit>.sv``) drives the shipped module with free inputs,
+keeps a small reference of its own, and asserts one-expression properties, because Yosys reads
+no implication or sequence. The same properties are written as concurrent SVA at the end of
+each RTL module, so Verilator checks them in every unit and top-level simulation. A free
+constant (a watched sequence, a watched RAM address) is a register without reset that holds
+its value, because ``read_slang`` treats ``anyconst`` like ``anyseq``. Where a proof replaces
+``lmg_ram_1p``, the model stores only the word at a free address and returns free data
+elsewhere, so every slot is covered and the control logic is exact.
+
+======================== ====================================================== ====================
+Proof                    What is proved (k-induction with ``smtbmc yices``)     Matching SVA
+======================== ====================================================== ====================
+``replay_keep``          ``lmg_replay`` overwrites no slot of an unacknowledged ``a_slot_kept``,
+                         flit, a replay sends an unacknowledged flit from its   ``a_replay_held``,
+                         own slot, at most 256 flits are outstanding, and the   ``a_replay_slot``,
+                         NAK queue takes no insert while full or as a           ``a_queue_no_overflow``
+                         duplicate. Depth 3.
+``rx_reorder``           ``lmg_rx_reorder`` delivers sequence ``n`` as delivery ``a_deliver_in_order``,
+                         ``n`` after reset or re-initialization, so in order    ``a_release_counts_deliveries``,
+                         with no gap or repeat, and a held flit at ``release``
+                         drains within three cycles, under any arrivals,        ``a_drain_bound``
+                         duplicates and re-initializations. Depth 10.
+``tx_credit``            ``lmg_tx_credit`` conserves credit per VC against a    ``a_credit_conserved``,
+                         reference counter, never goes below 0 or above the     ``a_credit_restart``,
+                         peer's grant, and gives ``start_ok`` exactly at 32     ``a_credit_in_range``
+                         granules. Depth 2.
+``red_gate``             ``lmg_red_gate`` commits only a ready context, reads   ``a_read_every_rank``,
+                         every rank port at its next slot from a free bank,     ``a_read_next_slot``,
+                         and hands the ALU operand ``r`` from the port of rank  ``a_issue_follows_commit``,
+                         ``r``, so the sum is ((r0 + r1) + r2) + r3. Proved at
+                         1 and 32 contexts. Depth 7.                            ``a_operands_in_rank_order``
+``nak_queue``            ``lmg_replay_nak_queue`` holds a watched sequence      ``a_no_duplicate``,
+                         exactly once while its contract says so, never more    ``a_entry_kept``
+                         than 8 entries, in order. Undecided (see the known
+                         issues).
+======================== ====================================================== ====================
+
+The assumptions are the interface rules of each unit: new flits arrive in sequence order at
+``lmg_replay``, flits arrive at most every other cycle at ``lmg_rx_reorder``, the peer's credit
+limit never passes its buffer and the arbiter starts a message only on ``start_ok``, and the
+NAK queue's caller never inserts while full or as a duplicate. The rank gate proof assumes
+only a start in reset.
+
+Coverage
+--------
+
+Every unit and top-level test binary is built with Verilator line and user coverage
+(``--coverage-line --coverage-user``), and each test of the list writes its own data file next
+to its log (``build/logs/<test>.dat``). ``make coverage`` builds and runs nothing. It merges
+the data with ``verilator_coverage``, prints the figures of each shipped build, and writes
+annotated sources to ``build/coverage/<build>/annotate``, where a missed line is marked
+``%000000``. ``COVERAGE_BUILDS`` selects the builds (all three by default).
+
+A test that stops on an error writes no data, so its coverage is lost. A failing test that is
+listed in ``dv/known_failing.txt`` is reported and left out, and any other missing data file
+fails the build's data check.
+
+Points counted
+~~~~~~~~~~~~~~
+
+The points of a build are those in its top-level data that lie in the RTL files of its file
+list (``rtl/lmg_<build>.f``). A point is the same place in the source (file, line, column and
+kind) in every instance and every elaboration, and it is hit when any instance was hit by any
+top-level test of the build or by any unit test. A point that exists only in a unit
+testbench's elaboration is therefore not counted, and a point of the top level that only a
+unit test reaches counts as hit.
+
+========== ========================================================================
+Metric     Verilator 5.052 points
+========== ========================================================================
+Line       Every point of type ``line``
+Branch     Every point of type ``branch`` (both arms of an ``if``, including the
+           implicit ``else``, and both arms of a ``?:``), and the points of type
+           ``line`` that Verilator files for the arms of an ``if``/``else if`` chain and
+           for each ``case`` item
+Cover      Every ``cover property`` (type ``user``) and every covergroup bin (type
+           ``covergroup``) in the build's top-level data, in any file
+========== ========================================================================
+
+Note that Verilator 5.052 gives the arms of an ``else if`` chain and of a ``case`` the type
+``line``, so the branch figure would leave out every ``case`` statement if it counted type
+``branch`` alone.
+
+Pass rule
+~~~~~~~~~
+
+``make coverage`` prints one ``PASS``, ``FAIL`` or ``KNOWN`` line per check and fails on any
+``FAIL``. A check named in ``dv/known_failing.txt`` (lines beginning with ``coverage_``) is
+reported as ``KNOWN`` and does not fail the stage.
+
+============================= ==============================================================
+Check                         Passes when
+============================= ==============================================================
+``coverage_exclusions``       Every exclusion matches lines in its files and every range
+                              is closed
+``coverage_<build>_data``     Every top-level test of the build and every unit test wrote
+                              its data, apart from known failing tests
+``coverage_<build>_line``     At least 90% of the line points are hit
+``coverage_<build>_branch``   At least 90% of the branch points are hit
+``coverage_<build>_cover``    The build has cover points and every one was hit at least once
+============================= ==============================================================
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage_exclusions.txt`` as a file glob, a pattern or a range
+from a start pattern to an end pattern, and a reason. They are applied to line and branch
+points when the report is made, so they follow the code when lines move and need no rebuild.
+An exclusion that matches nothing fails ``coverage_exclusions``.
+
+==================== =================================== ====================================
+Files                Lines                               Reason
+==================== =================================== ====================================
+``rtl/*.sv``         From ```ifndef SYNTHESIS`` to its   Assertions and the checker state
+                     ```endif``                          that feeds them are simulation-only
+``rtl/lmg_crc.sv``   Function ``crc_row``                Called only from localparams, so it
+                                                         runs during elaboration
+``rtl/lmg_fec.sv``   Functions ``alpha_power``,          Called only from localparams and
+                     ``x_power``, ``syndrome_weights``,  from each other, so they run during
+                     ``parity_weights``,                 elaboration
+                     ``symbol_mask``, ``log_table``
+==================== =================================== ====================================
+
+No reachable logic is excluded.
+
+Figures
+~~~~~~~
+
+The figures below were measured by ``make coverage COVERAGE_BUILDS="link default"`` on the
+link and default builds, from every unit test and the top-level tests of those builds at seed
+1. The target is 90% of line and of branch points and every cover point hit. The security
+build was not measured, because its testbench was not built, so ``make coverage`` fails its
+checks for missing data.
+
+========= ======================= ======================= ============================
+Build     Line                    Branch                  Cover points
+========= ======================= ======================= ============================
+Link      97.3% (365 of 375)      97.3% (603 of 620)      None in the data, failed
+Default   98.3% (511 of 520)      97.8% (860 of 879)      119 of 122 hit, failed
+Security  Not measured            Not measured            Not measured
+========= ======================= ======================= ============================
+
+The link testbench of this measurement was built before the covergroups were added, so its
+data holds no cover points. In the default build the bins ``timer_third_replay`` of
+``cg_go_back_n`` and ``poison_second_failure`` and ``poison_bad_checksum`` of
+``cg_red_recovery`` were never hit. The default build's data check failed as well, because
+``reset_core_mid_traffic`` and ``reset_core_mid_message`` stopped on an assertion and wrote no
+data, so the figures leave out their hits. The ``unit_sec`` binary was built without ccache,
+because with ccache and coverage on, the library of its AES pipeline block was archived
+without all of its objects and the testbench did not link. Without the exclusions the link
+build reaches 88.6% of 414 line points.

@@ -12,15 +12,34 @@ mkdir -p "$logs"
 rm -f "$logs"/*.log "$logs"/*.time build/tests_*.list
 start_all=$SECONDS
 
+# Processor seconds from the children line of the times builtin (for example 12m3.5s 0m4.2s)
+cpu_seconds() {
+  local total=0 value minutes seconds
+  for value in "$@"; do
+    minutes=${value%%m*}
+    seconds=${value#*m}
+    seconds=${seconds%s}
+    total=$(awk -v t="$total" -v m="$minutes" -v s="$seconds" 'BEGIN { printf "%d", t + m * 60 + s }')
+  done
+  echo "$total"
+}
+
 # Run one stage into its log and record its exit code and time
 stage() {
   local name=$1
   shift
   local start=$SECONDS
   echo "ci: $name started"
-  "$@" >"$logs/$name.log" 2>&1
-  local rc=$?
-  echo "$name $rc $((SECONDS - start))" >"$logs/$name.time"
+  local rc cpu
+  cpu=$(
+    "$@" >"$logs/$name.log" 2>&1
+    rc=$?
+    times
+    exit $rc
+  )
+  rc=$?
+  cpu=$(tail -n 1 <<<"$cpu")
+  echo "$name $rc $((SECONDS - start)) $(cpu_seconds $cpu)" >"$logs/$name.time"
   echo "ci: $name ended with exit code $rc after $((SECONDS - start)) s"
   return $rc
 }
@@ -38,6 +57,7 @@ stage() {
 
 # Lint, the elaboration of the smaller builds, unit and top-level builds
 stage lint make -k -j3 lint &
+stage formal make formal JOBS=2 &
 stage elab make -k -j2 elab-default elab-link &
 stage build-units make -k -j"$jobs" unit-bins
 stage build-top make -k top-bin-default top-bin-link TOP_JOBS="$half"
@@ -48,11 +68,15 @@ stage test-main make test-run TEST_BUILDS="link default" TEST_LIST=build/tests_m
 stage mutants make mutants JOBS="$half"
 wait
 
+# Coverage of the whole test list, from the data the tests wrote
+cat build/tests_main.list build/tests_sec.list >build/tests.list 2>/dev/null
+stage coverage make coverage
+
 # Logs of every stage, test results last
-for name in build-sec lint elab build-units build-top elab-sec mutants test-main test-sec; do
+for name in build-sec lint formal elab build-units build-top elab-sec mutants test-main test-sec coverage; do
   echo "==== $name"
   if [ -f "$logs/$name.time" ] && [ "$(cut -d' ' -f2 "$logs/$name.time")" = 0 ]; then
-    grep -E '^(ci|lint|elab|build|top|mutants|M[0-9]+|baseline|FAIL|PASS|known|FAILED|[0-9]+ (passed|killed))' \
+    grep -E '^(ci|lint|formal|coverage|elab|build|top|unit_|mutants|M[0-9]+|baseline|FAIL|PASS|KNOWN|known|FAILED|[0-9]+ (passed|killed))' \
       "$logs/$name.log" || true
   else
     tail -n 60 "$logs/$name.log" 2>/dev/null || echo "no log"
@@ -62,18 +86,20 @@ done
 # Time of each stage
 status=0
 echo "==== stage times"
-for name in build-sec lint elab build-units build-top test-main mutants test-sec elab-sec; do
+cpu_all=0
+for name in build-sec lint formal elab build-units build-top test-main mutants test-sec elab-sec \
+  coverage; do
   if [ -f "$logs/$name.time" ]; then
-    read -r _ rc seconds <"$logs/$name.time"
+    read -r _ rc seconds cpu <"$logs/$name.time"
   else
-    rc=missing seconds=0
+    rc=missing seconds=0 cpu=0
   fi
-  printf 'ci: %-12s %5d s  exit %s\n' "$name" "$seconds" "$rc"
+  printf 'ci: %-12s %5d s  %6d CPU-s  exit %s\n' "$name" "$seconds" "$cpu" "$rc"
+  cpu_all=$((cpu_all + cpu))
   [ "$rc" = 0 ] || status=1
 done
-echo "ci: whole run $((SECONDS - start_all)) s on $jobs jobs"
+echo "ci: whole run $((SECONDS - start_all)) s on $jobs jobs, $cpu_all CPU-s"
 
 # One summary line over every test
-cat build/tests_main.list build/tests_sec.list >build/tests.list 2>/dev/null
 dv/run_tests.sh --summary build/tests.list build/logs || status=1
 exit $status

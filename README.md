@@ -43,7 +43,8 @@ is a build option. Registers are on APB4.
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, and Python 3 with `venv`. The
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices, eqy,
+ccache, and Python 3 with `venv`. The
 Python packages used for reference vectors (galois, reedsolo, NumPy, ml-dtypes, softfloatpy,
 cryptography) are installed into `build/venv` by `make venv`.
 
@@ -59,16 +60,21 @@ one `N passed, N failed` line over every test.
 `make lint` runs Verilator `-Wall` and slang on every shipped build, `make elab` reads each
 build with Yosys and fails on any latch, combinational loop, undriven or multiply driven net,
 and `make test` runs every unit and top-level test on fixed seeds and prints `N passed, N
-failed`. `make mutants` plants each of the deliberate test bugs of `dv/mutants/mutants.tsv`
+failed`. Every test binary is built with Verilator line and user coverage, and each test
+writes its own coverage data, so `make coverage` only merges the data of the whole list and
+checks line and branch coverage of each build and the cover points of the test plan.
+`make formal` runs the SymbiYosys proofs of `dv/formal`. `make mutants` plants each of the deliberate test bugs of `dv/mutants/mutants.tsv`
 in its own copy of the RTL and checks that its unit test catches it. `make model` runs the
 protocol models with rumur, and `make synth` and `make pnr` run the ASAP7 flow, all three
 outside CI. `.ci/run` installs what the checks need and runs the test command.
 
 The security build's testbench is the longest build, so CI starts it first and runs lint,
-elaboration, the unit builds, the other two top-level builds, their tests and the mutants
-beside it. Its tests and its elaboration start when it ends, so the elaboration never overlaps
+the proofs, elaboration, the unit builds, the other two top-level builds, their tests and the
+mutants beside it. Coverage runs last, on the data of every test. Its tests and its elaboration start when it ends, so the elaboration never overlaps
 its build, because the two together come close to 24 GB. The testbenches compile the reduction
-lane and the AES pipeline once as Verilator hierarchical blocks, and ccache (in
+lane and the AES pipeline once as Verilator hierarchical blocks. `dv/verilate.sh` verilates
+before it compiles, because a parallel Verilator 5.052 `--build` of a hierarchical testbench
+runs a block's Verilator twice at once into one folder. ccache (in
 `build/ccache`) shares compiled objects between builds and mutant copies. Yosys checks those
 two blocks once on their own, including that no input reaches an output without passing a
 register, and reads them as black boxes in the whole build, which hides no loop.
