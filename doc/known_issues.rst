@@ -49,14 +49,15 @@ Weaknesses found by reasoning or probes
 ---------------------------------------
 
 * The credit range assertion of ``lmg_tx_credit`` (``a_credit_in_range``) fires about 458 us
-  after a core reset, in the transmitter of port 3 of the tile that was reset: 3,555 granules
-  of VC 2 credit in the default build's ``reset_core_mid_traffic``, and 3,670 to 4,037
-  granules of VC 1 or VC 3 in the security build's ``reset_core_mid_traffic``,
-  ``reset_core_mid_message`` and ``sec_reset_rekey``, over the 2,048-granule buffer. The
-  link build passes these tests. The likely cause is that granules of messages that the peer
-  drops after its re-initialization are returned as freed credit, although the reset sender
-  never counted them. The cause is not confirmed, and the five tests are listed as known
-  failures. A credit above the buffer can overrun the peer's receive buffer.
+  after a core reset, in the transmitter of port 3 of the tile that was reset, with 3,555 to
+  4,037 granules of credit on one VC, over the 2,048-granule buffer. It stops
+  ``reset_core_mid_traffic`` and ``reset_core_mid_message`` in every build and
+  ``sec_reset_rekey``, seven tests that passed before the assertion was added and that are
+  listed as known failures. The likely cause is that granules of messages that the peer drops
+  after its re-initialization are returned as freed credit, although the reset sender never
+  counted them, so the excess stays until the next re-initialization. The cause is not
+  confirmed. A credit above the buffer can overrun the peer's receive buffer, so this is a
+  design fault to fix first.
 * The rank gate is proved at 1 and 32 contexts. At the shipped 256 contexts the proof did not
   finish in 5 minutes, so that size is checked only by the SVA in simulation.
 * The receive ordering proof shows order, no gap, no repeat and a three-cycle drain bound at
@@ -103,7 +104,11 @@ Weaknesses found by reasoning or probes
   testbench then inlines it silently), so only blocks without parameters can be shared.
   ``lmg_red_lane`` exists for this reason. The ports (``lmg_port``, eight instances in the
   top-level testbench) take type parameters and are still compiled once per instance.
-* ``make ci`` has not been timed on a two-core machine. The estimate in the README divides the
-  processor time of an eight-core run by two.
+* ``make ci`` has not been timed on a two-core machine. The last eight-core run used 218
+  minutes of processor time, so a two-core run would take about 109 minutes or more, close to
+  the 120-minute limit. Coverage on every test binary added about 20 minutes of processor
+  time. The largest stages are the security, default and link testbench builds (44 minutes of
+  processor time each for the security build and for the other two together) and the unit
+  testbench builds (39 minutes).
 * The mutant table was drawn and run before it was committed. Only its waiver column has
   changed since the draw.

@@ -507,26 +507,22 @@ No reachable logic is excluded.
 Figures
 ~~~~~~~
 
-The figures below were measured by ``make coverage COVERAGE_BUILDS="link default"`` on the
-link and default builds, from every unit test and the top-level tests of those builds at seed
-1. The target is 90% of line and of branch points and every cover point hit. The security
-build was not measured, because its testbench was not built, so ``make coverage`` fails its
-checks for missing data.
+The figures below were measured by ``make coverage`` in ``make ci`` on all three builds, from
+every unit test and the top-level tests of each build at seed 1. The target is 90% of line and
+of branch points and every cover point hit. Known failing tests write no data, so their hits
+are missing from the figures.
 
 ========= ======================= ======================= ============================
 Build     Line                    Branch                  Cover points
 ========= ======================= ======================= ============================
-Link      97.3% (365 of 375)      97.3% (603 of 620)      None in the data, failed
-Default   98.3% (511 of 520)      97.8% (860 of 879)      119 of 122 hit, failed
-Security  Not measured            Not measured            Not measured
+Link      97.3% (365 of 375)      97.3% (603 of 620)      82 of 83 hit, known failure
+Default   98.3% (511 of 520)      97.8% (860 of 879)      119 of 122 hit, known failure
+Security  97.7% (648 of 663)      97.4% (1,067 of 1,096)  117 of 130 hit, known failure
 ========= ======================= ======================= ============================
 
-The link testbench of this measurement was built before the covergroups were added, so its
-data holds no cover points. In the default build the bins ``timer_third_replay`` of
-``cg_go_back_n`` and ``poison_second_failure`` and ``poison_bad_checksum`` of
-``cg_red_recovery`` were never hit. The default build's data check failed as well, because
-``reset_core_mid_traffic`` and ``reset_core_mid_message`` stopped on an assertion and wrote no
-data, so the figures leave out their hits. The ``unit_sec`` binary was built without ccache,
-because with ccache and coverage on, the library of its AES pipeline block was archived
-without all of its objects and the testbench did not link. Without the exclusions the link
-build reaches 88.6% of 414 line points.
+The bins never hit are ``timer_third_replay`` of ``cg_go_back_n`` in every build,
+``poison_second_failure`` and ``poison_bad_checksum`` of ``cg_red_recovery`` in the builds
+with the engine, and in the security build every bin of ``cg_key_switch`` and, because the
+replay tests of that build fail, ``ninth_nak`` of ``cg_go_back_n`` and ``from_128`` of
+``cg_reorder``. Without the exclusions, the link build reached 88.6% of 414 line points in an
+earlier run of ``make coverage``.

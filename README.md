@@ -79,24 +79,27 @@ runs a block's Verilator twice at once into one folder. ccache (in
 two blocks once on their own, including that no input reaches an output without passing a
 register, and reads them as black boxes in the whole build, which hides no loop.
 
-The last `.ci/run` on an eight-core machine took 34 minutes (2,036 seconds in `make ci`) and
-212 minutes of processor time, measured by `make ci`. Stages overlap, so their times add up to
-more than the whole run.
+The last `.ci/run` on an eight-core machine took 36 minutes (2,117 seconds in `make ci`) and
+218 minutes of processor time, measured by `make ci`, which prints both for every stage.
+Stages overlap, so their times add up to more than the whole run. In that run two link-build
+tests that are now listed as known failures failed, and every other check passed.
 
-| Stage | Runs beside | Time (s) |
-| --- | --- | --- |
-| Security build testbench (`build-sec`) | lint, elab, unit and top builds | 1,046 |
-| Lint of three builds (`lint`) | builds | 315 |
-| Elaboration of the default and link builds (`elab`) | builds | 383 |
-| Unit testbenches (`build-units`) | security build | 442 |
-| Default and link testbenches (`build-top`) | security build, its tests | 1,083 |
-| Unit, link and default tests (`test-main`) | mutants | 511 |
-| Mutants (`mutants`) | unit, link and default tests | 254 |
-| Security build tests (`test-sec`) | security build elaboration, `build-top` | 463 |
-| Security build elaboration (`elab-sec`) | security build tests, `build-top` | 745 |
+| Stage | Runs beside | Time (s) | Processor time (s) |
+| --- | --- | --- | --- |
+| Security build testbench (`build-sec`) | lint, formal, elab, unit and top builds | 1,120 | 2,620 |
+| Lint of three builds (`lint`) | builds | 398 | 356 |
+| Proofs (`formal`) | builds | 254 | 182 |
+| Elaboration of the default and link builds (`elab`) | builds | 548 | 694 |
+| Unit testbenches (`build-units`) | security build | 817 | 2,344 |
+| Default and link testbenches (`build-top`) | security build, its tests | 883 | 2,640 |
+| Unit, link and default tests (`test-main`) | mutants | 412 | 1,317 |
+| Mutants (`mutants`) | unit, link and default tests | 231 | 1,043 |
+| Security build tests (`test-sec`) | security build elaboration, `build-top` | 326 | 1,120 |
+| Security build elaboration (`elab-sec`) | security build tests, `build-top` | 764 | 736 |
+| Coverage (`coverage`) | nothing | 5 | 4 |
 
 The run has not been timed on a two-core machine. Its processor time divided by two is about
-106 minutes.
+109 minutes, which misses the aim of finishing well inside 120 minutes there.
 
 ## Measured results
 
