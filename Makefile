@@ -11,7 +11,11 @@ PY_PACKAGES  := galois reedsolo numpy ml-dtypes softfloatpy cryptography
 
 # Every test binary counts line, branch and user coverage for make coverage
 COVERAGE_VFLAGS := --coverage-line --coverage-user
-VERILATOR_SIM := dv/verilate.sh 2 --assert -Wall -Wno-fatal \
+
+# Unit testbenches and mutant copies compile without optimization. Most run for seconds, and
+# at -Os the reduction engine's testbench alone took 23 minutes of processor time to compile,
+# against 6 at -O0 with a run of 96 s instead of 9 s.
+VERILATOR_SIM := dv/verilate.sh 2 OPT_FAST=-O0 --assert -Wall -Wno-fatal \
                  --x-initial unique --x-assign unique -O2 --output-split 20000 \
                  -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET $(COVERAGE_VFLAGS)
 RUN_SEED     := +verilator+rand+reset+2 +verilator+seed+1

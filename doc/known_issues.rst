@@ -103,7 +103,8 @@ Weaknesses found by reasoning or probes
 * Verilator 5.052 does not substitute a hierarchical block that has parameters (the
   testbench then inlines it silently), so only blocks without parameters can be shared.
   ``lmg_red_lane`` exists for this reason. The ports (``lmg_port``, eight instances in the
-  top-level testbench) take type parameters and are still compiled once per instance.
+  top-level testbench) take type parameters, so they are kept out of line as one class
+  (``no_inline``) instead, which compiles their C++ once.
 * ``make ci`` has not been timed on a two-core machine. The last eight-core run used 218
   minutes of processor time, so a two-core run would take about 109 minutes or more, close to
   the 120-minute limit. Coverage on every test binary added about 20 minutes of processor

@@ -1,15 +1,14 @@
 #!/usr/bin/env bash
 # Staged CI run
 # The security build's testbench is the longest build, so it starts first and the other stages
-# run beside it. Its elaboration waits until that build ends, because the two together come
-# close to the memory of a 24 GB machine.
+# run beside it.
 set -u
 cd "$(dirname "$0")/.."
 logs=build/ci
 jobs=${JOBS:-$(nproc)}
 half=$(((jobs + 1) / 2))
 mkdir -p "$logs"
-rm -f "$logs"/*.log "$logs"/*.time build/tests_*.list
+rm -f "$logs"/*.log "$logs"/*.time "$logs"/memory.* build/tests_*.list
 start_all=$SECONDS
 
 # Processor seconds from the children line of the times builtin (for example 12m3.5s 0m4.2s)
@@ -44,21 +43,52 @@ stage() {
   return $rc
 }
 
-# Security build, then its tests beside its elaboration
+# Sample the memory of every process of this run, to know how close the stages come to 24 GB.
+# The sampler runs outside the job table, so that wait never waits for it, and ends with the run.
+memory_sampler() {
+  local parent=$1 peak=0 now
+  while kill -0 "$parent" 2>/dev/null; do
+    now=$(ps -e -o pid=,ppid=,rss= | awk -v root="$parent" '
+      { parent[$1] = $2; rss[$1] = $3 }
+      END {
+        for (pid in parent) {
+          p = pid
+          while (p != "" && p != root && p != 1 && p != 0) p = parent[p]
+          if (p == root) total += rss[pid]
+        }
+        printf "%d", total / 1024
+      }')
+    echo "$((SECONDS - start_all)) $now" >>"$logs/memory.log"
+    if [ "$now" -gt "$peak" ]; then
+      peak=$now
+      echo "$peak" >"$logs/memory.peak"
+    fi
+    sleep 5
+  done
+}
+(memory_sampler $$ &)
+
+# Security build, then its tests
 (
   stage build-sec make top-bin-sec TOP_JOBS="$half" &&
-    {
-      stage elab-sec make elab-sec &
-      stage test-sec make test-run TEST_UNITS= TEST_BUILDS=sec TEST_LIST=build/tests_sec.list \
-        JOBS="$half"
-      wait
-    }
+    stage test-sec make test-run TEST_UNITS= TEST_BUILDS=sec TEST_LIST=build/tests_sec.list \
+      JOBS="$half"
 ) &
 
-# Lint, the elaboration of the smaller builds, unit and top-level builds
+# Lint, the proofs and the elaboration of every build, beside the testbench builds. The
+# security build's elaboration waits for the other two and for the end of the security
+# testbench's Verilator front end, because the large processes together come close to 24 GB.
 stage lint make -k -j3 lint &
 stage formal make formal JOBS=2 &
-stage elab make -k -j2 elab-default elab-link &
+(
+  stage elab make -k -j2 elab-default elab-link
+  until [ -f build/top_sec/.verilated ] || [ -f "$logs/build-sec.time" ]; do
+    sleep 5
+  done
+  stage elab-sec make elab-sec
+) &
+
+# Unit and top-level testbenches
 stage build-units make -k -j"$jobs" unit-bins
 stage build-top make -k top-bin-default top-bin-link TOP_JOBS="$half"
 
@@ -99,6 +129,8 @@ for name in build-sec lint formal elab build-units build-top test-main mutants t
   [ "$rc" = 0 ] || status=1
 done
 echo "ci: whole run $((SECONDS - start_all)) s on $jobs jobs, $cpu_all CPU-s"
+echo "ci: peak resident memory of the run $(cat "$logs/memory.peak" 2>/dev/null || echo unknown) MB," \
+  "sampled every 5 s (build/ci/memory.log)"
 
 # One summary line over every test
 dv/run_tests.sh --summary build/tests.list build/logs || status=1

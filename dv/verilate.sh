@@ -32,9 +32,11 @@ if [ -z "$mdir" ] || [ -z "$top" ]; then
   exit 2
 fi
 
-# Verilate, including every hierarchical block
+# Verilate, including every hierarchical block, and mark the end of the front end for CI
+rm -f "$mdir/.verilated"
 echo "verilate: $top into $mdir"
 verilator --cc --main --exe --timing --verilate-jobs "$jobs" "$@"
+touch "$mdir/.verilated"
 
 # Compile the blocks and the model
 if [ -f "$mdir/V${top}_hier.mk" ]; then

@@ -29,7 +29,7 @@ TOP_HIER_sec := $(TOP_HIER_default) -LDFLAGS Vlmg_sec_aes_pipe/liblmg_sec_aes_pi
 TOP_JOBS ?= 0
 TOP_VFLAGS := --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
   -DLMG_TB_CFG=$(TOP_PARAM_$(TOP_CFG)) --top-module tb_top -Mdir $(TOP_BUILD) -o Vtb_top \
-  $(TOP_HIER_$(TOP_CFG)) $(COVERAGE_VFLAGS)
+  $(TOP_HIER_$(TOP_CFG)) $(COVERAGE_VFLAGS) dv/lmg_tb.vlt
 
 # Tests of each build; the reduction tests need the engine, sec_reset_rekey needs security
 TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles latency axis_rules regs \
@@ -55,7 +55,8 @@ $(TOP_BUILD)/rtl_local.f: $(TOP_RTL_LOCAL)
 	@mkdir -p $(TOP_BUILD)
 	@printf '%s\n' $(TOP_RTL_LOCAL) > $@
 
-$(TOP_BUILD)/Vtb_top: $(TOP_RTL_LIST) $(TOP_RTL_LOCAL) $(TOP_TB_SRC) $(TOP_DPI_SRC) dv/lmg_hier.vlt
+$(TOP_BUILD)/Vtb_top: $(TOP_RTL_LIST) $(TOP_RTL_LOCAL) $(TOP_TB_SRC) $(TOP_DPI_SRC) dv/lmg_hier.vlt \
+  dv/lmg_tb.vlt
 	@mkdir -p $(TOP_BUILD)
 	$(TOP_VERILATOR) $(TOP_JOBS) OPT_FAST=-O1 $(TOP_VFLAGS) -f $(TOP_RTL_LIST) $(TOP_TB_SRC) $(abspath $(TOP_DPI_SRC)) \
 	  > $(TOP_BUILD)/verilate.log 2>&1 || (tail -40 $(TOP_BUILD)/verilate.log; exit 1)

@@ -70,14 +70,21 @@ outside CI. `.ci/run` installs what the checks need and runs the test command.
 
 The security build's testbench is the longest build, so CI starts it first and runs lint,
 the proofs, elaboration, the unit builds, the other two top-level builds, their tests and the
-mutants beside it. Coverage runs last, on the data of every test. Its tests and its elaboration start when it ends, so the elaboration never overlaps
-its build, because the two together come close to 24 GB. The testbenches compile the reduction
-lane and the AES pipeline once as Verilator hierarchical blocks. `dv/verilate.sh` verilates
-before it compiles, because a parallel Verilator 5.052 `--build` of a hierarchical testbench
-runs a block's Verilator twice at once into one folder. ccache (in
-`build/ccache`) shares compiled objects between builds and mutant copies. Yosys checks those
-two blocks once on their own, including that no input reaches an output without passing a
-register, and reads them as black boxes in the whole build, which hides no loop.
+mutants beside it. Its tests start when it ends. Its elaboration starts when the other two
+elaborations have ended and its testbench has left the Verilator front end, because the large
+processes together come close to 24 GB. Coverage runs last, on the data of every test. CI
+samples the memory of all its processes every 5 s and prints the peak.
+
+Three choices keep the compile time down. The top-level testbenches keep `lmg_port` and
+`lmg_red_engine` as classes of their own (`dv/lmg_tb.vlt`), so that the C++ of the eight ports
+and the two engines is compiled once, not once per instance. They compile the reduction lane
+and the AES pipeline once as Verilator hierarchical blocks. Unit testbenches and mutant copies
+compile at `-O0`, because they run for seconds and their compile dominates. `dv/verilate.sh`
+verilates before it compiles, because a parallel Verilator 5.052 `--build` of a hierarchical
+testbench runs a block's Verilator twice at once into one folder. ccache (in `build/ccache`)
+shares compiled objects between builds and mutant copies. Yosys checks the reduction lane and
+the AES pipeline once on their own, including that no input reaches an output without passing
+a register, and reads them as black boxes in the whole build, which hides no loop.
 
 The last `.ci/run` on an eight-core machine took 36 minutes (2,117 seconds in `make ci`) and
 218 minutes of processor time, measured by `make ci`, which prints both for every stage.
