@@ -75,38 +75,39 @@ elaborations have ended and its testbench has left the Verilator front end, beca
 processes together come close to 24 GB. Coverage runs last, on the data of every test. CI
 samples the memory of all its processes every 5 s and prints the peak.
 
-Three choices keep the compile time down. The top-level testbenches keep `lmg_port` and
-`lmg_red_engine` as classes of their own (`dv/lmg_tb.vlt`), so that the C++ of the eight ports
-and the two engines is compiled once, not once per instance. They compile the reduction lane
-and the AES pipeline once as Verilator hierarchical blocks. Unit testbenches and mutant copies
-compile at `-O0`, because they run for seconds and their compile dominates. `dv/verilate.sh`
-verilates before it compiles, because a parallel Verilator 5.052 `--build` of a hierarchical
-testbench runs a block's Verilator twice at once into one folder. ccache (in `build/ccache`)
-shares compiled objects between builds and mutant copies. Yosys checks the reduction lane and
-the AES pipeline once on their own, including that no input reaches an output without passing
-a register, and reads them as black boxes in the whole build, which hides no loop.
+Three choices are meant to cut the compile time (the known issues give what they achieved). The
+top-level testbenches keep `lmg_port` and `lmg_red_engine` as classes of their own
+(`dv/lmg_tb.vlt`), so that the C++ of the eight ports and the two engines is compiled once, not
+once per instance. They compile the reduction lane and the AES pipeline once as Verilator
+hierarchical blocks. Unit testbenches and mutant copies compile at `-O0`, because they run for
+seconds and their compile dominates. `dv/verilate.sh` verilates before it compiles, because a
+parallel Verilator 5.052 `--build` of a hierarchical testbench runs a block's Verilator twice
+at once into one folder. ccache (in `build/ccache`) shares compiled objects between builds and
+mutant copies. Yosys checks the reduction lane and the AES pipeline once on their own,
+including that no input reaches an output without passing a register, and reads them as black boxes in the whole build, which hides no loop.
 
-The last `.ci/run` on an eight-core machine took 36 minutes (2,117 seconds in `make ci`) and
-218 minutes of processor time, measured by `make ci`, which prints both for every stage.
-Stages overlap, so their times add up to more than the whole run. In that run two link-build
-tests that are now listed as known failures failed, and every other check passed.
+The last `.ci/run`, on an eight-core machine, took 48 minutes (2,857 seconds in `make ci`) and
+321 minutes of processor time, measured by `make ci`, which prints both for every stage. This
+misses the aim of 30 minutes. Stages overlap, so their times add up to more than the whole run.
+Every test passed except the 20 listed in `dv/known_failing.txt`, and every other check
+passed. The memory of all CI processes peaked at 11.5 GB.
 
 | Stage | Runs beside | Time (s) | Processor time (s) |
 | --- | --- | --- | --- |
-| Security build testbench (`build-sec`) | lint, formal, elab, unit and top builds | 1,120 | 2,620 |
-| Lint of three builds (`lint`) | builds | 398 | 356 |
-| Proofs (`formal`) | builds | 254 | 182 |
-| Elaboration of the default and link builds (`elab`) | builds | 548 | 694 |
-| Unit testbenches (`build-units`) | security build | 817 | 2,344 |
-| Default and link testbenches (`build-top`) | security build, its tests | 883 | 2,640 |
-| Unit, link and default tests (`test-main`) | mutants | 412 | 1,317 |
-| Mutants (`mutants`) | unit, link and default tests | 231 | 1,043 |
-| Security build tests (`test-sec`) | security build elaboration, `build-top` | 326 | 1,120 |
-| Security build elaboration (`elab-sec`) | security build tests, `build-top` | 764 | 736 |
-| Coverage (`coverage`) | nothing | 5 | 4 |
+| Security build testbench (`build-sec`) | every stage but coverage | 1,622 | 3,974 |
+| Lint of three builds (`lint`) | builds | 424 | 447 |
+| Proofs (`formal`) | builds | 259 | 215 |
+| Elaboration of the default and link builds (`elab`) | builds | 465 | 604 |
+| Unit testbenches (`build-units`) | security build, lint, formal, elab | 459 | 1,558 |
+| Default and link testbenches (`build-top`) | security build and its elaboration | 1,366 | 4,010 |
+| Unit, link and default tests (`test-main`) | mutants, security build tests | 1,026 | 3,346 |
+| Mutants (`mutants`) | every test | 335 | 1,190 |
+| Security build tests (`test-sec`) | `test-main`, mutants | 929 | 3,016 |
+| Security build elaboration (`elab-sec`) | every build | 906 | 900 |
+| Coverage (`coverage`) | nothing | 6 | 5 |
 
 The run has not been timed on a two-core machine. Its processor time divided by two is about
-109 minutes, which misses the aim of finishing well inside 120 minutes there.
+160 minutes, over the 120-minute limit. See the known issues for where the time goes.
 
 ## Measured results
 
