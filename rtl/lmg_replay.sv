@@ -124,8 +124,9 @@ module lmg_replay
   logic ram_write;
   index_t ram_addr;
 
-  // Slot phase
-  assign select_slot = link.flit_enable && !first_out_q;
+  // Slot phase. No flit starts in the re-initialization cycle, because its header would carry
+  // the ACK point and credit limits of the old link, and the peer may have re-initialized first.
+  assign select_slot = link.flit_enable && !link.reinit && !first_out_q;
   assign read_slot   = first_out_q;
   assign data_ok     = link.data_enable && !link.rewind && !link.reinit;
 
@@ -241,9 +242,6 @@ module lmg_replay
   always_comb begin
     send_header     = '0;
     send_header.seq = replay_go ? replay_seq_q : (new_go ? new_flit.seq : next_seq_q);
-    if (link.reinit) begin
-      send_header.seq = '0;
-    end
     send_header.data         = replay_go || new_go;
     send_header.key_slot     = send_body.key_slot;
     send_header.resync       = link.resync;
