@@ -226,8 +226,23 @@ Each VC of each port has a receive buffer of 2,048 granules (32 KiB). Credits ar
 limits. The receiver advertises ``limit = granules freed + buffer size`` modulo 8192 for one VC
 per header, in round-robin VC order. The sender may send a granule of VC ``v`` while ``granules
 sent`` differs from the last limit received, compared modulo 8192, and starts a message only
-while at least 32 granules of credit remain. Until a limit arrives after a re-initialization,
-the limit is taken as zero. A lost or repeated header therefore loses or creates no credit.
+while at least 32 granules of credit remain. A lost or repeated header therefore loses or
+creates no credit.
+
+At a re-initialization both ends of the link restart their counts. The sender sets ``granules
+sent`` of every VC to zero and takes every limit as zero until the first limit of the new link
+arrives. The receiver sets ``granules freed`` to minus the granules that its buffer keeps, so
+its first limit equals the space really free. Freeing a kept granule raises the limit by one,
+because it frees one place in the buffer, so a limit never exceeds the buffer size plus the
+granules of the new link that have been freed. The granules of a partial message dropped at the
+re-initialization leave the buffer at once and never enter a limit. A sender therefore never
+holds more credit than the free space of the peer's buffer, and once both sides are idle every
+credit-gated VC has exactly 2,048 granules of credit.
+
+No flit is sent in the re-initialization cycle, and a header received in that cycle is ignored.
+An end takes flits only in resync and active, which follow its own re-initialization, and both
+ends re-initialize at the end of the same training. So every limit, ACK and NAK that an end
+takes after its re-initialization was formed by the peer after the peer's own.
 
 VC 2 toward a port in engine mode is not gated by link credits (see Reduction engine).
 
@@ -240,8 +255,9 @@ section Training and link states. A retrain is requested by software (``PORT_CTR
 error-rate window, by a run of bad flits (loss of flit lock), by the heartbeat timeout, and by
 the replay progress limit. A retrain loses and duplicates nothing. A re-initialization (after a
 core reset of either tile) discards replay, reorder and NAK state and restarts sequences at 0.
-Each receive buffer then keeps its complete messages and drops a partial one at its tail, or
-ends it with the TUSER error bit if its delivery has started. Each transmitter drops the rest of
+Each receive buffer then keeps its complete messages, which are delivered in full, and drops
+a partial one at its tail. A message is presented on ``m_axis`` only when it is complete, so a
+message whose delivery has started is always kept. Each transmitter drops the rest of
 a partly sent message, so traffic restarts on a message boundary. Lost messages are counted in
 ``lost_message``. Exactly-once delivery holds across retrains, not across a reset of the peer.
 

@@ -8,7 +8,7 @@ there without failing the run.
 Missed targets and failing tests
 --------------------------------
 
-* Goodput at a post-FEC flit error rate of 1e-2 on mixed VCs is 93.4% of error-free (target
+* Goodput at a post-FEC flit error rate of 1e-2 on mixed VCs is 93.8% of error-free (target
   95%), measured by ``make test`` (top test ``goodput`` in the link and default builds). One VC
   at full rate reaches 98.8%. A backlog in the reorder RAM after a replay hole drains only in
   slots without arriving data, so under full load it shrinks the 256-flit window. No attempt to
@@ -48,16 +48,6 @@ Features not built yet
 Weaknesses found by reasoning or probes
 ---------------------------------------
 
-* The credit range assertion of ``lmg_tx_credit`` (``a_credit_in_range``) fires about 458 us
-  after a core reset, in the transmitter of port 3 of the tile that was reset, with 3,555 to
-  4,037 granules of credit on one VC, over the 2,048-granule buffer. It stops
-  ``reset_core_mid_traffic`` and ``reset_core_mid_message`` in every build and
-  ``sec_reset_rekey``, seven tests that passed before the assertion was added and that are
-  listed as known failures. The likely cause is that granules of messages that the peer drops
-  after its re-initialization are returned as freed credit, although the reset sender never
-  counted them, so the excess stays until the next re-initialization. The cause is not
-  confirmed. A credit above the buffer can overrun the peer's receive buffer, so this is a
-  design fault to fix first.
 * The rank gate is proved at 1 and 32 contexts. At the shipped 256 contexts the proof did not
   finish in 5 minutes, so that size is checked only by the SVA in simulation.
 * The receive ordering proof shows order, no gap, no repeat and a three-cycle drain bound at
@@ -87,8 +77,6 @@ Weaknesses found by reasoning or probes
   message reaches 32 granules, so its delivery can be late.
 * Messages held in the reorder RAM when a link is re-initialized are dropped without a
   ``lost_message`` count.
-* A receive buffer presents a message only when it is complete, so a re-initialization never
-  ends a message already in delivery with the error bit.
 * A NAK can still go out in a resync header, and a NAK never directly follows another NAK
   header. Both differ from the protocol model's rule 6 and cost performance only.
 * Training has no time-out, so a port without a peer stays in training. Mask it from the result

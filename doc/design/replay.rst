@@ -132,8 +132,11 @@ the data arrives in the select cycle. In the select cycle the flit sent is:
    are unacknowledged (``new_ready`` is high exactly then),
 3. else a null flit.
 
-Data flits (new and replayed) go out only while ``link.data_enable`` is high and neither
-``link.rewind`` nor ``link.reinit`` is asserted. Otherwise the slot carries a null flit. A new
+No slot starts in the cycle of ``link.reinit``. The header of a flit started then would carry
+the ACK point and credit limits of the old link, and a peer that re-initialized first would take
+them as limits of the new one. Data flits (new and replayed) go out only while
+``link.data_enable`` is high and ``link.rewind`` is not asserted. Otherwise the slot carries a
+null flit. A new
 flit bypasses the RAM. Its body goes straight to ``tx_half`` and is written into the RAM in the
 same cycle.
 
@@ -150,7 +153,7 @@ Header
      - Value
    * - ``seq``
      - The flit's own sequence. For a null flit, one past the last new data flit this unit has
-       sent (0 in the cycle of ``link.reinit``)
+       sent
    * - ``data``
      - 1 for new and replayed flits
    * - ``key_slot``

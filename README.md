@@ -122,7 +122,7 @@ not met.
 | Receive latency, first lane word to first `m_axis` beat | at most 22 cycles | 15 to 21 cycles | `make test` (`latency`) |
 | NAK received to first lane word of the replay | at most 24 cycles | 19 cycles | `make test` (`nak_latency`) |
 | Goodput at a post-FEC flit error rate of 1e-2, one VC | at least 95% of error-free | 98.8% (7.00 granules per cycle error-free) | `make test` (`goodput`) |
-| Goodput at a post-FEC flit error rate of 1e-2, mixed VCs | at least 95% of error-free | 93.4%, missed | `make test` (`goodput`) |
+| Goodput at a post-FEC flit error rate of 1e-2, mixed VCs | at least 95% of error-free | 93.8%, missed | `make test` (`goodput`) |
 | Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,426 flits, 181 destroyed) | `make test` (`gbn_1e3`) |
 | Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
 | Reduction results across two error seeds | bit-identical | identical (1,024 results) | `make test` (`red_error_seeds`) |
