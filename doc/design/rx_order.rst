@@ -282,6 +282,8 @@ headers. Every message must leave B's ``m_axis`` exactly once and in order per V
 header of B is checked: for a lost flit only, at most once per hole, never for a flit that had
 arrived by the cycle in which the header was built, never in a resync header, and never two in
 a row while an ACK is due. The expected outcomes come from the link protocol model document.
+A model of the link state machine drives the link control of each end. An end takes flits only
+in resync and active, and after a core reset it pulses ``reinit`` in its first resync cycle.
 
 .. list-table::
    :header-rows: 1
@@ -305,6 +307,14 @@ a row while an ACK is due. The expected outcomes come from the link protocol mod
    * - Bursts of 12 and 40 lost flits
      - Go-back-N exactly when a NAK finds eight outstanding (the ninth), as a reference of the
        NAK queue rules predicts. All 12 holes NAKed once, at least the first nine of 40
+   * - Core reset with one end re-initializing 4 or 43 cycles before the other, in each order.
+       B has freed at least 512 granules on every VC, then stalls ``m_vc_ready`` and holds over
+       1,024 granules on VC 2 when it re-initializes
+     - Every header that an end takes after its re-initialization has a limit no higher than
+       the peer's free space plus the granules it has freed since, and an ACK and sequence of
+       the new link. The complete messages that B held are delivered once and in order ahead of
+       the new ones. The new limits fill VC 2 to exactly 2,048 granules, and every VC has
+       2,048 granules of credit once the link is idle
 
 Build and run it as for every unit testbench (fixed seed 1). Measured latency was 4 to 5
 cycles for messages ending in the first half (5 when two complete together) and 5 cycles for

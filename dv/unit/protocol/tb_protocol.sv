@@ -13,6 +13,8 @@ module tb_protocol;
   localparam int DownCycles = 30;
   localparam int WatchdogCycles = 200000;
   localparam int MaxGranules = 6;
+  localparam int FillVc = 2;
+  localparam int FillMessages = 90;
 
   typedef enum int {
     LsmActive,
@@ -31,6 +33,7 @@ module tb_protocol;
     int id;
     int vc;
     int granules;
+    int ext;
   } msg_t;
 
   typedef struct {
@@ -81,6 +84,7 @@ module tb_protocol;
   logic out_of_window_a, out_of_window_b;
   logic nak_sent_a, nak_sent_b;
   logic lost_message_a, lost_message_b;
+  logic [NumVcs-1:0] vc_ready_a, vc_ready_b;
 
   lmg_replay u_replay_a (
       .clk            (clk),
@@ -114,7 +118,7 @@ module tb_protocol;
       .nak_taken    (nak_taken_a),
       .m_axis_req   (m_axis_req_a),
       .m_axis_rsp   (m_axis_rsp_a),
-      .m_vc_ready   ('1),
+      .m_vc_ready   (vc_ready_a),
       .red_granules (red_granules_a),
       .release_seq  (release_a),
       .top_seq      (top_a),
@@ -158,7 +162,7 @@ module tb_protocol;
       .nak_taken    (nak_taken_b),
       .m_axis_req   (m_axis_req_b),
       .m_axis_rsp   (m_axis_rsp_b),
-      .m_vc_ready   ('1),
+      .m_vc_ready   (vc_ready_b),
       .red_granules (red_granules_b),
       .release_seq  (release_b),
       .top_seq      (top_b),
@@ -175,8 +179,16 @@ module tb_protocol;
   string scenario = "reset";
   lsm_e lsm[2];
   bit exit_pending[2];
-  int down_until;
+  int down_until[2];
   bit hold_b;
+
+  // Re-initialization of each end
+  bit reinit_due[2];
+  bit reinit_now[2];
+  bit new_link[2];
+  int reinit_cycle[2];
+  int dropped[2];
+  int taken_checked[2];
 
   wire_t ab_q[$];
   wire_t ba_q[$];
@@ -186,6 +198,9 @@ module tb_protocol;
   // Source at A: one message per flit, within the credit limits from B
   int next_ext;
   int src_budget;
+  int src_vc;
+  int src_min;
+  int src_max;
   bit offering;
   msg_t offer;
   int msg_id;
@@ -225,6 +240,23 @@ module tb_protocol;
   int cur_pos[NumVcs];
   int delivered;
   int first_msg;
+  int out_granules[NumVcs];
+
+  // Messages of the old link kept by B, and B's buffers at its re-initialization
+  msg_t kept_q[NumVcs][$];
+  int kept_granules[NumVcs];
+  int kept_messages;
+  int lost_old;
+  int first_new_msg;
+  int out_since_reinit[NumVcs];
+  int held_at_reinit[NumVcs];
+  int limit_at_reinit[NumVcs];
+  logic [$clog2(Buffer):0] held_b[NumVcs];
+
+  // Probe the occupancy of B's receive buffers
+  for (genvar v = 0; v < NumVcs; v++) begin : g_held
+    assign held_b[v] = u_rx_b.g_vc[v].u_buffer.occupancy;
+  end
 
   // Go-back-N reference of rule 10 at A
   bit ref_on;
@@ -283,6 +315,7 @@ module tb_protocol;
     lmg_link_ctl_t l;
     l = '0;
     l.rewind = rewind;
+    l.reinit = reinit_now[e];
     unique case (lsm[e])
       LsmActive: begin
         l.state = LinkActive;
@@ -297,6 +330,112 @@ module tb_protocol;
       end
     endcase
     return l;
+  endfunction
+
+  function automatic string end_name(input int e);
+    return e == 0 ? "A" : "B";
+  endfunction
+
+  // Check a header that end e takes after its re-initialization against the new link
+  function automatic void check_taken(input int e, input lmg_header_t h);
+    int peer;
+    int vc;
+    int freed;
+    int free_space;
+    int granted;
+    int own_sent;
+    int peer_sent;
+    int seq_offset;
+    string own;
+    string other;
+    peer = 1 - e;
+    own = end_name(e);
+    other = end_name(peer);
+    vc = int'(h.credit_vc);
+    if (!new_link[peer]) begin
+      fail($sformatf("%s took a header sent before %s re-initialized", own, other));
+    end
+
+    // Compare the limit with what the peer has freed since its re-initialization
+    freed = (peer == 1) ? out_since_reinit[vc] : 0;
+    free_space = (peer == 1) ? Buffer - kept_granules[vc] : Buffer;
+    granted = ((int'(h.credit_limit) - freed) % CreditSpace + CreditSpace) % CreditSpace;
+    if (granted >= CreditSpace / 2) begin
+      granted -= CreditSpace;
+    end
+    if (granted > free_space) begin
+      fail($sformatf(
+           {
+             "%s took limit %0d for VC %0d, which grants %0d granules beyond the %0d that %s ",
+             "freed since its re-initialization, but only %0d were free"
+           },
+           own,
+           h.credit_limit,
+           vc,
+           granted,
+           freed,
+           other,
+           free_space
+           ));
+    end
+
+    // Accept only ACKs and sequences of flits sent on the new link
+    own_sent  = (e == 0) ? next_ext : 0;
+    peer_sent = (peer == 0) ? next_ext : 0;
+    if (h.ack_type != AckNone && seq_dist(0, int'(h.ack_seq)) > own_sent) begin
+      fail($sformatf(
+           "%s took %s %0d after sending %0d flits since its re-initialization",
+           own,
+           h.ack_type == AckNak ? "NAK" : "ACK",
+           h.ack_seq,
+           own_sent
+           ));
+    end
+    seq_offset = seq_dist(0, int'(h.seq));
+    if (seq_offset > peer_sent || (h.data && seq_offset == peer_sent)) begin
+      fail($sformatf(
+           "%s took sequence %0d (data %0d) after %s sent %0d flits since its re-initialization",
+           own,
+           h.seq,
+           h.data,
+           other,
+           peer_sent
+           ));
+    end
+    taken_checked[e]++;
+  endfunction
+
+  // Restart the testbench state of one end in its re-initialization cycle
+  function automatic void begin_link(input int e);
+    reinit_cycle[e] = cyc;
+    new_link[e] = 1'b1;
+    $display("[%0d] endpoint %s re-initializes", cyc, end_name(e));
+    if (e == 0) begin
+      offering = 1'b0;
+      next_ext = 0;
+      foreach (ext_of_seq[i]) ext_of_seq[i] = i;
+      fwd_count.delete();
+      lose_n.delete();
+      lost_ext.delete();
+      resend_cycles.delete();
+      first_new_msg = msg_id;
+      for (int v = 0; v < NumVcs; v++) begin
+        limit_a[v] = 0;
+        sent_a[v]  = 0;
+      end
+    end else begin
+      for (int v = 0; v < NumVcs; v++) begin
+        held_at_reinit[v]   = int'(held_b[v]);
+        limit_at_reinit[v]  = int'(adv_b.credit_limit[v]);
+        out_since_reinit[v] = 0;
+      end
+      arrive_b.delete();
+      ref_rel_b = 0;
+      nak_b_count.delete();
+      prev_b_nak = 1'b0;
+      ack_due_at_prev = 1'b0;
+      last_ack_b = '0;
+    end
   endfunction
 
   // Check a header sent by B, built in cycle build
@@ -447,9 +586,15 @@ module tb_protocol;
     // Link state machines
     for (int e = 0; e < 2; e++) begin
       rewind[e] = 1'b0;
-      if (lsm[e] == LsmDown && cyc >= down_until) begin
+      reinit_now[e] = 1'b0;
+      if (lsm[e] == LsmDown && cyc >= down_until[e]) begin
         lsm[e] = LsmResync;
         $display("[%0d] endpoint %s in resync", cyc, e == 0 ? "A" : "B");
+        if (reinit_due[e]) begin
+          reinit_due[e] = 1'b0;
+          reinit_now[e] = 1'b1;
+          begin_link(e);
+        end
       end else if (lsm[e] == LsmResync && exit_pending[e]) begin
         lsm[e] = LsmActive;
         rewind[e] = 1'b1;
@@ -461,6 +606,13 @@ module tb_protocol;
     // Forward channel into B
     rx_flit_b = '0;
     rx_ctl_b  = '0;
+
+    // Drop a flit that arrives while B trains or re-initializes
+    if (ab_q.size() > 0 && ab_q[0].due == cyc && (lsm[1] == LsmDown || reinit_now[1])) begin
+      void'(ab_q.pop_front());
+      dropped[1]++;
+    end
+
     if (ab_q.size() > 0 && ab_q[0].due <= cyc) begin
       w = ab_q.pop_front();
       if (w.due != cyc) begin
@@ -469,6 +621,9 @@ module tb_protocol;
       h = flit_header(w.data);
       rx_flit_b = '{valid: 1'b1, good: w.good, data: w.data};
       rx_ctl_b = '{valid: w.good, header: h};
+      if (w.good && new_link[1]) begin
+        check_taken(1, h);
+      end
       if (w.good && h.data) begin
         if (!arrive_b.exists(w.ext)) begin
           arrive_b[w.ext] = cyc;
@@ -494,6 +649,13 @@ module tb_protocol;
     // Reverse channel into A
     rx_flit_a = '0;
     rx_ctl_a  = '0;
+
+    // Drop a flit that arrives while A trains or re-initializes
+    if (ba_q.size() > 0 && ba_q[0].due == cyc && (lsm[0] == LsmDown || reinit_now[0])) begin
+      void'(ba_q.pop_front());
+      dropped[0]++;
+    end
+
     if (ba_q.size() > 0 && ba_q[0].due <= cyc) begin
       w = ba_q.pop_front();
       if (w.due != cyc) begin
@@ -503,6 +665,9 @@ module tb_protocol;
       rx_flit_a = '{valid: 1'b1, good: w.good, data: w.data};
       rx_ctl_a = '{valid: w.good, header: h};
       if (w.good) begin
+        if (new_link[0]) begin
+          check_taken(0, h);
+        end
         limit_a[h.credit_vc] = int'(h.credit_limit);
         if (h.ack_type == AckNak) begin
           rev_nak_delivered++;
@@ -523,8 +688,8 @@ module tb_protocol;
 
     // New flits at A
     if (!offering && src_budget > 0) begin
-      offer.vc = $urandom_range(0, NumVcs - 1);
-      offer.granules = $urandom_range(1, MaxGranules);
+      offer.vc = (src_vc >= 0) ? src_vc : $urandom_range(0, NumVcs - 1);
+      offer.granules = $urandom_range(src_min, src_max);
       if (credit_room(offer.vc) >= offer.granules) begin
         offer.id = msg_id;
         offering = 1'b1;
@@ -639,10 +804,14 @@ module tb_protocol;
         if (open_msg[v]) begin
           fail($sformatf("VC %0d: message %0d cut", v, cur_msg[v].id));
         end
-        if (exp_q[v].size() == 0) begin
-          fail($sformatf("VC %0d: message delivered that was never sent", v));
+        if (kept_q[v].size() > 0) begin
+          cur_msg[v] = kept_q[v].pop_front();
+        end else begin
+          if (exp_q[v].size() == 0) begin
+            fail($sformatf("VC %0d: message delivered that was never sent", v));
+          end
+          cur_msg[v] = exp_q[v].pop_front();
         end
-        cur_msg[v] = exp_q[v].pop_front();
         if (int'(m_axis_req_b.tdata[31:0]) != cur_msg[v].id) begin
           fail($sformatf(
                "VC %0d: message %0d delivered, %0d expected",
@@ -665,6 +834,10 @@ module tb_protocol;
         end
       end
       cur_pos[v] += granules;
+      out_granules[v] += granules;
+      if (new_link[1]) begin
+        out_since_reinit[v] += granules;
+      end
       if (m_axis_req_b.tlast) begin
         if (cur_pos[v] != cur_msg[v].granules || m_axis_req_b.tuser[TuserError]) begin
           fail($sformatf(
@@ -685,6 +858,7 @@ module tb_protocol;
       offering = 1'b0;
       ext_of_seq[next_ext%SeqSpace] = next_ext;
       fwd_count[next_ext] = 0;
+      offer.ext = next_ext;
       exp_q[offer.vc].push_back(offer);
       sent_a[offer.vc] = (sent_a[offer.vc] + offer.granules) % CreditSpace;
       next_ext++;
@@ -722,11 +896,28 @@ module tb_protocol;
       sent_a[v] = 0;
       exp_q[v].delete();
       open_msg[v] = 1'b0;
+      kept_q[v].delete();
+      kept_granules[v] = 0;
+      out_granules[v] = 0;
+      out_since_reinit[v] = 0;
     end
+    vc_ready_a = '1;
+    vc_ready_b = '1;
     lsm[0] = LsmActive;
     lsm[1] = LsmActive;
-    exit_pending[0] = 1'b0;
-    exit_pending[1] = 1'b0;
+    for (int e = 0; e < 2; e++) begin
+      exit_pending[e] = 1'b0;
+      down_until[e] = 0;
+      reinit_due[e] = 1'b0;
+      reinit_now[e] = 1'b0;
+      new_link[e] = 1'b0;
+      reinit_cycle[e] = -1;
+      dropped[e] = 0;
+      taken_checked[e] = 0;
+    end
+    kept_messages = 0;
+    lost_old = 0;
+    first_new_msg = 0;
     hold_b = 1'b0;
     link_a = link_of(0, 1'b0);
     link_b = link_of(1, 1'b0);
@@ -742,6 +933,9 @@ module tb_protocol;
     first_b_ok = 1'b0;
     next_ext   = 0;
     src_budget = 0;
+    src_vc     = -1;
+    src_min    = 1;
+    src_max    = MaxGranules;
     offering   = 1'b0;
     foreach (ext_of_seq[i]) ext_of_seq[i] = i;
     lose_n.delete();
@@ -803,7 +997,33 @@ module tb_protocol;
     lsm[1] = LsmDown;
     exit_pending[0] = 1'b0;
     exit_pending[1] = 1'b0;
-    down_until = cyc + DownCycles;
+    down_until[0] = cyc + DownCycles;
+    down_until[1] = cyc + DownCycles;
+  endfunction
+
+  // Reset the core of one tile, so that both ends train again and the first re-initializes skew
+  // cycles before the other
+  function automatic void reinit_link(input int first, input int skew);
+    retrain();
+    down_until[1-first] += skew;
+    reinit_due[0] = 1'b1;
+    reinit_due[1] = 1'b1;
+
+    // Keep the messages whose flit reached B, since they wait complete in its buffer
+    for (int v = 0; v < NumVcs; v++) begin
+      foreach (exp_q[v][i]) begin
+        if (arrive_b.exists(exp_q[v][i].ext)) begin
+          kept_q[v].push_back(exp_q[v][i]);
+          kept_granules[v] += exp_q[v][i].granules;
+          kept_messages++;
+        end else begin
+          lost_old++;
+        end
+      end
+      exp_q[v].delete();
+    end
+    $display("[%0d] core reset, %s re-initializes %0d cycles before %s, %0d kept, %0d lost", cyc,
+             end_name(first), skew, end_name(1 - first), kept_messages, lost_old);
   endfunction
 
   function automatic bit drained();
@@ -811,9 +1031,14 @@ module tb_protocol;
     empty = (src_budget == 0) && !offering && (ack_point_a == SeqBits'(next_ext)) &&
             lsm[0] == LsmActive && lsm[1] == LsmActive;
     for (int v = 0; v < NumVcs; v++) begin
-      empty &= (exp_q[v].size() == 0) && !open_msg[v];
+      empty &= (exp_q[v].size() == 0) && (kept_q[v].size() == 0) && !open_msg[v];
     end
     return empty;
+  endfunction
+
+  // A waits for credit on the fill VC, and B has every flit it sent
+  function automatic bit fill_stalled();
+    return !offering && credit_room(FillVc) < src_min && ack_point_a == SeqBits'(next_ext);
   endfunction
 
   task automatic wait_drained(input int limit);
@@ -1047,6 +1272,119 @@ module tb_protocol;
     common_checks();
   endtask
 
+  // Core reset with B's buffers well filled, one end re-initializing skew cycles before the other
+  task automatic scenario_reinit_skew(input int first, input int skew);
+    int t0;
+    int base;
+    int least;
+    int moved;
+    string early;
+    string late;
+    early = end_name(first);
+    late  = end_name(1 - first);
+    start($sformatf("%s re-initializes %0d cycles before %s", early, skew, late), 3000);
+    first_msg = msg_id;
+    src_min = NumSlots;
+    src_max = NumSlots;
+
+    // Stream until B has freed a quarter of a buffer on every VC
+    src_budget = NumVcs * Buffer / src_min;
+    t0 = cyc;
+    do begin
+      if (cyc - t0 > 2 * Buffer) fail("B freed too few granules");
+      tick();
+      least = out_granules[0];
+      for (int v = 1; v < NumVcs; v++) begin
+        least = (out_granules[v] < least) ? out_granules[v] : least;
+      end
+    end while (least < Buffer / 4);
+
+    // Stall delivery at B and fill the buffer of one VC
+    vc_ready_b = '0;
+    src_vc = FillVc;
+    src_budget = FillMessages;
+    t0 = cyc;
+    while (src_budget > 0) begin
+      if (cyc - t0 > 4 * FillMessages) fail("fill of VC 2 stalled");
+      tick();
+    end
+
+    // Reset a core with traffic on every VC in flight
+    src_vc = -1;
+    src_min = 1;
+    src_budget = 40;
+    run(2 * Delay);
+    base = delivered;
+    reinit_link(first, skew);
+    t0 = cyc;
+    while (!(new_link[0] && new_link[1])) begin
+      if (cyc - t0 > DownCycles + skew + 4) fail("no re-initialization");
+      tick();
+    end
+
+    // Check that the state before the re-initialization was the one aimed at
+    expect_eq("cycles between the two re-initializations",
+              reinit_cycle[1-first] - reinit_cycle[first], skew);
+    expect_ge("granules held by B on VC 2 at its re-initialization", held_at_reinit[FillVc],
+              Buffer / 2 + 1);
+    for (int v = 0; v < NumVcs; v++) begin
+      moved = (limit_at_reinit[v] - Buffer + CreditSpace) % CreditSpace;
+      expect_ge($sformatf("granules freed by B on VC %0d before it", v), moved, Buffer / 4);
+      expect_eq($sformatf("granules held by B on VC %0d, against complete messages received", v),
+                held_at_reinit[v], kept_granules[v]);
+    end
+    expect_ge("messages of the old link lost", lost_old, 1);
+
+    // Wait for both ends to take each other's flits
+    t0 = cyc;
+    while (!(lsm[0] == LsmActive && lsm[1] == LsmActive)) begin
+      if (cyc - t0 > 4 * Delay) fail("link not active after the re-initialization");
+      tick();
+    end
+    if (skew > Delay + 3) begin
+      expect_ge($sformatf("flits of %s dropped while %s trained", early, late), dropped[1-first],
+                1);
+    end else begin
+      expect_eq($sformatf("flits of %s dropped while %s trained", early, late), dropped[1-first],
+                0);
+    end
+
+    // Fill VC 2 through the new limits while B still stalls
+    run(2 * Delay);
+    src_vc = FillVc;
+    src_budget += Buffer / src_min;
+    t0 = cyc;
+    while (!fill_stalled()) begin
+      if (cyc - t0 > 2 * Buffer) fail("VC 2 never ran out of credit");
+      if (src_budget == 0) fail("refill of VC 2 ran out of messages before credit");
+      tick();
+    end
+    run(8);
+    expect_eq("granules held by B on VC 2 with its credit used up", int'(held_b[FillVc]), Buffer);
+
+    // Release B and let every VC drain
+    vc_ready_b = '1;
+    src_budget = 0;
+    wait_drained(6000);
+
+    // Check the traffic and credits of the new link
+    expect_ge("headers A took on the new link", taken_checked[0], 1);
+    expect_ge("headers B took on the new link", taken_checked[1], 1);
+    expect_ge("messages sent on the new link", msg_id - first_new_msg, 1);
+    expect_eq("messages delivered after the core reset", delivered - base,
+              kept_messages + msg_id - first_new_msg);
+    expect_eq("lost_message at B", cnt_b.lost_message, 0);
+    expect_eq("out_of_window at B", cnt_b.out_of_window, 0);
+    expect_eq("duplicates at B", cnt_b.duplicate, 0);
+    expect_eq("NAKs sent by B", cnt_b.nak_sent, 0);
+    expect_eq("go-back-N at A", cnt_a.go_back_n, 0);
+    expect_eq("timer expiries at A", cnt_a.timer_expiry, 0);
+    for (int v = 0; v < NumVcs; v++) begin
+      expect_eq($sformatf("credit of VC %0d at A once idle", v), credit_room(v), Buffer);
+    end
+    $display("[%0d] scenario %s passed", cyc, scenario);
+  endtask
+
   initial begin
     $display("tb_protocol: channel delay %0d cycles each way", Delay);
     msg_id = 0;
@@ -1058,6 +1396,10 @@ module tb_protocol;
     scenario_retrain_half_full();
     scenario_burst(100, 12);
     scenario_burst(100, 40);
+    scenario_reinit_skew(1, 4);
+    scenario_reinit_skew(1, 43);
+    scenario_reinit_skew(0, 4);
+    scenario_reinit_skew(0, 43);
     $display("PASS tb_protocol");
     $finish;
   end
