@@ -3,9 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and were given
 only the requirements and the plan. They worked concrete cases through it and reported faults
-that they could show. A second review of the plan added the last three rows. The table keeps
-each failing case, its severity, the fix now in the design or the reason for none, and the test
-or run that covers it. A test marked *not yet written* is listed in the known-issues document.
+that they could show. A second review of the plan added the three rows before the last, and
+the last row is a fault found later in simulation. The table keeps each failing case, its
+severity, the fix now in the design or the reason for none, and the test or run that covers
+it. A test marked *not yet written* is listed in the known-issues document.
 
 .. list-table::
    :header-rows: 1
@@ -51,9 +52,9 @@ or run that covers it. A test marked *not yet written* is listed in the known-is
    * - After a reset of one tile the survivor kept partial messages and stale credits, which
        could overflow a buffer, starve a VC or merge an old head with a new message.
      - High
-     - A re-initialization keeps whole messages, drops or error-marks a partial tail, sets the
-       freed counters to the real free space and restarts transmit on a message boundary.
-     - Top test ``reset_core_mid_traffic``
+     - A re-initialization keeps whole messages, drops a partial tail, sets the freed counters
+       to the real free space and restarts transmit on a message boundary.
+     - Top tests ``reset_core_mid_traffic``, ``reset_credit_hold_a``, ``reset_credit_hold_b``
    * - After a reset of one tile the survivor kept its keys and restarted sequences at 0, so
        IVs were reused.
      - High
@@ -117,3 +118,14 @@ or run that covers it. A test marked *not yet written* is listed in the known-is
      - Medium
      - A flit classified in the slot counts as held when the frontier examines it.
      - Unit test ``protocol`` (frontier meets an arriving flit)
+   * - Found in simulation after the review: the two ends of a link re-initialize some cycles
+       apart. An end started a flit in its own re-initialization cycle with a header built from
+       the old link (ACK point and credit limit), and a peer that had already re-initialized
+       took it. After a core reset the peer's transmit credit read up to 4,037 granules
+       against a buffer of 2,048.
+     - High
+     - No flit starts in the re-initialization cycle, so every header an end takes after its
+       own re-initialization was formed after the peer's. The credit rule across a
+       re-initialization is given in the interface specification, section Credits.
+     - Top tests ``reset_credit_hold_a``, ``reset_credit_hold_b``, ``retrain_credit_hold``,
+       unit test ``protocol`` (re-initializations at different times), proof ``tx_credit``

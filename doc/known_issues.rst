@@ -15,7 +15,8 @@ Missed targets and failing tests
   change this has been made yet.
 * Security build: nine top-level tests that destroy flits (``replay_random``,
   ``acknak_loss``, ``burst12``, ``burst40``, ``nak_latency``, ``retrain_mid_replay``,
-  ``goodput``, ``red_error_seeds``, ``red_throughput``) stop on the assertion for the receive
+  ``goodput``, ``red_error_seeds``, ``red_throughput``) and ``retrain_credit_hold``, whose
+  retrain resends the unacknowledged flits of four ports, stop on the assertion for the receive
   queue of the security unit. Flits that wait for keystream (a replay that is not the oldest
   hole) queue there, and the 16-entry queue drains only in flit slots without a good data
   flit, so it overflows under replays at full rate. The receive side needs keystream for more
@@ -77,6 +78,11 @@ Weaknesses found by reasoning or probes
   message reaches 32 granules, so its delivery can be late.
 * Messages held in the reorder RAM when a link is re-initialized are dropped without a
   ``lost_message`` count.
+* ``reset_credit_hold_a`` and ``reset_credit_hold_b`` print ``lost_message`` but do not compare
+  it with the messages that the scoreboard saw lost, because of the entry above and because the
+  reset tile's own counters restart at zero. In these tests the senders are out of credit at
+  the reset, so few partial tails are in flight. Dropping a partial tail is exercised by
+  ``reset_core_mid_traffic``.
 * A NAK can still go out in a resync header, and a NAK never directly follows another NAK
   header. Both differ from the protocol model's rule 6 and cost performance only.
 * Training has no time-out, so a port without a peer stays in training. Mask it from the result

@@ -202,6 +202,16 @@ Test                         What it checks                                     
 ``reset_core_mid_traffic``   Core reset of B alone in traffic on every VC; A    Review row 6
                              delivers only whole or error-marked messages,
                              traffic after re-initialization is exact
+``reset_credit_hold_a``      Both tiles hold ``m_vc_ready`` low until every     Review rows 6
+                             receive buffer holds more than 1,024 granules,     and 17,
+                             then A is reset. B delivers every message it kept  credits across
+                             in full, fresh traffic is exact, and credit is     a re-
+                             back to 2,048 granules on every VC once idle       initialization
+``reset_credit_hold_b``      The same with B reset                              Review rows 6
+                                                                                and 17
+``retrain_credit_hold``      The same with a retrain of every port of A in      Review row 17,
+                             place of the reset; nothing lost, no               lossless
+                             re-initialization                                  retrain
 ``reset_core_mid_message``   Core reset of A with ``s_axis`` and ``m_axis``     Review row 14
                              messages open; the crossbar carries on without a
                              start and the tile drops those beats
@@ -216,6 +226,14 @@ Test                         What it checks                                     
 
 During a core reset the testbench also checks, every cycle, that TREADY, TVALID on ``m_axis``
 and ``s_vc_ready`` of the tile in reset are low.
+
+The three credit tests check every cycle, through testbench probes, that no transmit credit
+and no receive buffer exceeds 2,048 granules, and, while both ends of a port are active, that
+the sender's credit plus the granules the receiver holds on that VC does not exceed 2,048
+either. Each fails if a buffer was not more than half full before the reset or retrain, if
+the surviving tile did not re-initialize every port exactly once (or, for the retrain, if any
+port re-initialized), or if the complete messages kept at the re-initialization do not end on
+a message boundary of the reference stream.
 
 Reduction
 ~~~~~~~~~
@@ -302,6 +320,8 @@ NAK followed by a replay                             ``nak_latency``
 NAK-carrying flit lost, timer expiry                 ``acknak_loss``
 Nine or more holes NAKed, go-back-N                  ``burst12``, ``burst40``
 Retrain by software and by loss of lock              ``retrain_mid_traffic``
+Receive buffers more than half full at a core reset  ``reset_credit_hold_a``, ``reset_credit_hold_b``
+Receive buffers more than half full at a retrain     ``retrain_credit_hold``
 PSLVERR during core reset                            ``reset_apb_in_core_reset``
 Every format with every operation                    ``red_formats``
 Contributions accepted while results are held        ``red_vc2_modes``
@@ -319,8 +339,8 @@ Covergroups
 -----------
 
 ``dv/top/lmg_tb_cover.sv`` holds the cover points of this plan as SystemVerilog covergroups.
-It is bound into every ``lmg_tile`` instance, so both tiles add to the same bins. It is the one
-part of the testbench that reads signals inside the tile, and it only reads them. Each group is
+It is bound into every ``lmg_tile`` instance, so both tiles add to the same bins. It reads
+signals inside the tile and only reads them, as do the credit probes of ``tb_top``. Each group is
 sampled on the core clock edge of its event and never on idle cycles. The reduction groups exist
 only in builds with the engine, and the key switch group only in the security build, so no build
 carries a bin that it cannot hit.

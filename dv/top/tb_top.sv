@@ -246,6 +246,99 @@ module tb_top;
       if (cycle > max_cycles) lmg_tb_log::fail($sformatf("watchdog: cycle budget of %0d exceeded", max_cycles));
     end
   end
+
+  // Credit, receive-buffer and re-initialization probes of every port
+  localparam int BufferGranules = int'(TbCfg.RxBufferGranules);
+  logic [NumPorts-1:0][NumVcs-1:0][CreditBits-1:0] probe_credit[NumTiles];
+  logic [NumPorts-1:0][NumVcs-1:0][11:0] probe_held[NumTiles];
+  logic [NumPorts-1:0][NumVcs-1:0][11:0] probe_complete[NumTiles];
+  logic [NumPorts-1:0] probe_reinit[NumTiles];
+  logic [NumPorts-1:0] probe_active[NumTiles];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_probe
+    assign probe_reinit[TileA][p] = u_tile_a.g_port[p].u_port.link.reinit;
+    assign probe_reinit[TileB][p] = u_tile_b.g_port[p].u_port.link.reinit;
+    assign probe_active[TileA][p] = u_tile_a.g_port[p].u_port.u_lsm.state == LinkActive;
+    assign probe_active[TileB][p] = u_tile_b.g_port[p].u_port.u_lsm.state == LinkActive;
+    for (genvar v = 0; v < NumVcs; v++) begin : g_vc
+      assign probe_credit[TileA][p][v] = u_tile_a.g_port[p].u_port.u_tx_pack.u_credit.available[v];
+      assign probe_credit[TileB][p][v] = u_tile_b.g_port[p].u_port.u_tx_pack.u_credit.available[v];
+      assign probe_held[TileA][p][v] = u_tile_a.g_port[p].u_port.u_rx_order.g_vc[v].u_buffer.occupancy;
+      assign probe_held[TileB][p][v] = u_tile_b.g_port[p].u_port.u_rx_order.g_vc[v].u_buffer.occupancy;
+      assign probe_complete[TileA][p][v] = u_tile_a.g_port[p].u_port.u_rx_order.g_vc[v].u_buffer.tail_q -
+                                           u_tile_a.g_port[p].u_port.u_rx_order.g_vc[v].u_buffer.rp_q;
+      assign probe_complete[TileB][p][v] = u_tile_b.g_port[p].u_port.u_rx_order.g_vc[v].u_buffer.tail_q -
+                                           u_tile_b.g_port[p].u_port.u_rx_order.g_vc[v].u_buffer.rp_q;
+    end
+  end
+
+  // Credit bounds while credit_watch is set: no gated credit and no receive buffer above the
+  // buffer size, and while both ends are active, the sender's credit plus what the receiver
+  // holds never exceeds it. Granules in flight count in neither, so the sum can only be lower.
+  bit credit_watch;
+  int keep_check_tile = -1;
+  int reinit_seen[NumTiles][NumPorts];
+  int kept_messages[NumTiles][NumPorts][NumVcs];
+  int kept_granules[NumTiles][NumPorts][NumVcs];
+
+  always @(posedge clk) begin : credit_monitor
+    if (tb_ready && credit_watch) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          for (int v = 0; v < NumVcs; v++) begin
+            int credit;
+            int held;
+            credit = int'(probe_credit[t][p][v]);
+            held = int'(probe_held[t][p][v]);
+            if (rst_n[t] === 1'b1 && credit > BufferGranules) begin
+              lmg_tb_log::fail($sformatf("tile %s port %0d VC %0d: transmit credit %0d above the %0d-granule buffer",
+                                         tile_name(t), p, v, credit, BufferGranules));
+            end
+            if (rst_n[t] === 1'b1 && held > BufferGranules) begin
+              lmg_tb_log::fail($sformatf("tile %s port %0d VC %0d: receive buffer holds %0d granules, above %0d",
+                                         tile_name(t), p, v, held, BufferGranules));
+            end
+            if (rst_n === '1 && probe_active[t][p] && probe_active[1-t][p] &&
+                credit + int'(probe_held[1-t][p][v]) > BufferGranules) begin
+              lmg_tb_log::fail($sformatf("tile %s port %0d VC %0d: credit %0d plus %0d granules held by the peer exceed %0d",
+                                         tile_name(t), p, v, credit, int'(probe_held[1-t][p][v]), BufferGranules));
+            end
+          end
+          if (rst_n[t] === 1'b1 && probe_reinit[t][p] === 1'b1) begin
+            reinit_seen[t][p]++;
+            if (t == keep_check_tile) mark_kept(t, p);
+          end
+        end
+      end
+    end
+  end
+
+  // Complete messages that a receive buffer keeps at its re-initialization must arrive in full,
+  // so the scoreboard holds them strictly again. They are the oldest of their stream, because
+  // m_vc_ready has been low since before they arrived.
+  function automatic void mark_kept(int t, int p);
+    for (int v = 0; v < NumVcs; v++) begin
+      int s;
+      int sum;
+      int n;
+      s = sb.stream(t, p, v);
+      sum = 0;
+      n = 0;
+      while (sum < int'(probe_complete[t][p][v]) && n < sb.expect_q[s].size()) begin
+        granule_q_t want;
+        want = sb.expect_q[s][n].expected();
+        sum += want.size();
+        sb.expect_q[s][n].strict = 1'b1;
+        n++;
+      end
+      if (sum != int'(probe_complete[t][p][v])) begin
+        lmg_tb_log::fail($sformatf("tile %s port %0d VC %0d: %0d complete granules kept at the re-initialization, not the end of a sent message (%0d granules in %0d messages)",
+                                   tile_name(t), p, v, int'(probe_complete[t][p][v]), sum, n));
+      end
+      kept_messages[t][p][v] = n;
+      kept_granules[t][p][v] = sum;
+    end
+  endfunction
   /* verilator lint_on BLKSEQ */
 
   // Helpers
@@ -1439,6 +1532,147 @@ module tb_top;
     finish_test();
   endtask
 
+  // Wait until every receive buffer of both tiles holds more than half its size on every VC
+  task automatic wait_buffers_half(string name, int timeout);
+    longint start;
+    start = cycle;
+    forever begin
+      int least;
+      least = BufferGranules;
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          for (int v = 0; v < NumVcs; v++) if (int'(probe_held[t][p][v]) < least) least = int'(probe_held[t][p][v]);
+        end
+      end
+      if (least > BufferGranules / 2) begin
+        lmg_tb_log::info($sformatf("%s: every receive buffer holds more than %0d granules (least %0d) after %0d cycles",
+                                   name, BufferGranules / 2, least, cycle - start));
+        break;
+      end
+      if (cycle - start > longint'(timeout)) begin
+        lmg_tb_log::fail($sformatf("%s: a receive buffer holds only %0d granules after %0d cycles of backpressure",
+                                   name, least, cycle - start));
+      end
+      wait_cycles(16);
+    end
+  endtask
+
+  // Once both tiles are idle, every VC of every port must have its whole buffer as credit again
+  task automatic wait_full_credit(string name, int timeout);
+    longint start;
+    start = cycle;
+    forever begin
+      string short;
+      short = "";
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          for (int v = 0; v < NumVcs; v++) begin
+            if (int'(probe_credit[t][p][v]) != BufferGranules) begin
+              short = {short, $sformatf(" %s%0d.%0d=%0d", tile_name(t), p, v, probe_credit[t][p][v])};
+            end
+          end
+        end
+      end
+      if (short == "") break;
+      if (cycle - start > longint'(timeout)) begin
+        lmg_tb_log::fail($sformatf("%s: credit not back to %0d granules %0d cycles after the drain:%s",
+                                   name, BufferGranules, cycle - start, short));
+      end
+      wait_cycles(16);
+    end
+    lmg_tb_log::info($sformatf("%s: credit is %0d granules on every VC of every port", name, BufferGranules));
+  endtask
+
+  // Both tiles hold m_vc_ready low until every receive buffer is more than half full, then
+  // tile reset_tile is reset (or, with retrain set, retrains every port), fresh traffic is sent
+  // into the kept messages, and the backpressure is released
+  task automatic credit_hold(string name, int reset_tile, bit retrain);
+    int peer;
+    longint kept;
+    logic [31:0] value;
+    peer = 1 - reset_tile;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    credit_watch = 1'b1;
+
+    // Move the freed counts away from zero first
+    traffic_all(80, '1, 1, 32);
+    wait_drain(100000);
+
+    // Fill every receive buffer behind m_vc_ready held low
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        snk[t][p].vc_force_low = '1;
+        src[t][p].gen_depth = 400;
+      end
+    end
+    wait_cycles(16);
+    traffic_all(320, '1, 24, 32);
+    wait_buffers_half(name, 20000);
+    wait_cycles(400);
+    foreach (reinit_seen[t, p]) reinit_seen[t][p] = 0;
+
+    if (retrain) begin
+      lmg_tb_log::info($sformatf("%s: retrain of every port of tile %s with the buffers held", name, tile_name(reset_tile)));
+      for (int p = 0; p < NumPorts; p++) reg_write(reset_tile, port_reg(p, RegPortCtrl), CtrlEnable | CtrlRetrain);
+      wait_cycles(2000);
+      wait_links('1, 60000);
+      for (int p = 0; p < NumPorts; p++) begin
+        read_counter(reset_tile, p, CntRetrain, value);
+        if (value == 0) lmg_tb_log::fail($sformatf("%s: no retrain counted on tile %s port %0d", name, tile_name(reset_tile), p));
+        if (reinit_seen[TileA][p] != 0 || reinit_seen[TileB][p] != 0) begin
+          lmg_tb_log::fail($sformatf("%s: port %0d re-initialized on a retrain", name, p));
+        end
+      end
+    end else begin
+      lmg_tb_log::info($sformatf("%s: core reset of tile %s with the buffers held", name, tile_name(reset_tile)));
+      sb.make_lossy();
+      keep_check_tile = peer;
+      rst_n[reset_tile] <= 1'b0;
+      note_core_reset(reset_tile);
+      for (int p = 0; p < NumPorts; p++) src[reset_tile][p].flush();
+      quiet_sinks(reset_tile, 1'b1);
+      wait_cycles(60);
+      rst_n[reset_tile] <= 1'b1;
+      wait_cycles(2);
+      quiet_sinks(reset_tile, 1'b0);
+      wait_cycles(100);
+      wait_links('1, 60000);
+      keep_check_tile = -1;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (reinit_seen[peer][p] != 1) begin
+          lmg_tb_log::fail($sformatf("%s: tile %s port %0d re-initialized %0d times after the reset",
+                                     name, tile_name(peer), p, reinit_seen[peer][p]));
+        end
+      end
+      kept = 0;
+      foreach (kept_granules[t, p, v]) if (t == peer) kept += longint'(kept_granules[t][p][v]);
+      lmg_tb_log::info($sformatf("%s: tile %s kept %0d granules of complete messages over its receive buffers",
+                                 name, tile_name(peer), kept));
+      if (kept <= longint'(NumPorts * NumVcs * BufferGranules / 2)) begin
+        lmg_tb_log::fail($sformatf("%s: only %0d granules kept, the buffers were not more than half full", name, kept));
+      end
+      wait_cycles(500);
+      sb.lossy = 1'b0;
+    end
+
+    // Fresh traffic into the kept messages, which must arrive exactly
+    lmg_tb_log::info($sformatf("%s: fresh traffic with m_vc_ready still low", name));
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) src[t][p].gen_depth = 2;
+    traffic_all(60, '1, 1, 32);
+    wait_cycles(3000);
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) snk[t][p].vc_force_low = '0;
+    wait_drain(300000);
+    wait_full_credit(name, 20000);
+    if (!retrain) sb.drop_lossy();
+    sum_counter(peer, CntLostMessage, kept);
+    lmg_tb_log::info($sformatf("%s: %0d messages delivered, %0d lost, %0d error-marked, lost_message %0d on tile %s",
+                               name, sb.delivered, sb.lost, sb.truncated, kept, tile_name(peer)));
+    if (retrain && (sb.lost != 0 || sb.truncated != 0)) lmg_tb_log::fail($sformatf("%s: messages lost on a retrain", name));
+    credit_watch = 1'b0;
+    finish_test();
+  endtask
+
   task automatic test_reset_apb_alone();
     logic [31:0] rdata;
     bit slverr;
@@ -1901,6 +2135,9 @@ module tb_top;
       "retrain_noisy": test_retrain_noisy();
       "reset_core_mid_traffic": test_reset_core_mid_traffic();
       "reset_core_mid_message": test_reset_core_mid_message();
+      "reset_credit_hold_a": credit_hold("reset_credit_hold_a", TileA, 1'b0);
+      "reset_credit_hold_b": credit_hold("reset_credit_hold_b", TileB, 1'b0);
+      "retrain_credit_hold": credit_hold("retrain_credit_hold", TileA, 1'b1);
       "reset_apb_alone": test_reset_apb_alone();
       "reset_first_access": test_reset_first_access();
       "reset_apb_in_core_reset": test_reset_apb_in_core_reset();

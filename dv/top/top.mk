@@ -35,7 +35,8 @@ TOP_VFLAGS := --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
 TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles latency axis_rules regs \
   fec_bitflip replay_random acknak_loss burst12 burst40 goodput nak_latency \
   retrain_mid_traffic retrain_mid_replay retrain_noisy reset_core_mid_traffic \
-  reset_core_mid_message reset_apb_alone reset_first_access reset_apb_in_core_reset idle_gaps
+  reset_core_mid_message reset_credit_hold_a reset_credit_hold_b retrain_credit_hold \
+  reset_apb_alone reset_first_access reset_apb_in_core_reset idle_gaps
 TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_port_mask \
   red_vc2_mixed red_throughput red_error_seeds red_residue
 TOP_TESTS_LONG := gbn_1e3
