@@ -99,26 +99,13 @@ Weaknesses found by reasoning or probes
   ``lmg_red_lane`` exists for this reason. The ports (``lmg_port``, eight instances in the
   top-level testbench) take type parameters, so they are kept out of line as one class
   (``no_inline``) instead, which compiles their C++ once.
-* ``make ci`` misses its aim of 30 minutes on eight cores. The last run took 48 minutes and
-  321 minutes of processor time, so a two-core run would take about 160 minutes, over the
-  120-minute limit. It has not been timed on two cores. The run before the current schedule
-  took 34 minutes and 202 minutes of processor time on another day. Between the two, stages
-  that did not change (lint, proofs) used about 1.5 times the processor time, so the machines
-  differed, but the top-level tests used two to three times as much, which that does not
-  explain. The cause is not found. Measured so far:
-
-  * Keeping ``lmg_port`` and ``lmg_red_engine`` out of line cut the C++ of the link testbench
-    from 178 MB to 113 MB and of the security testbench from 497 MB to 250 MB. On an idle core
-    the link testbench ran ``goodput`` in 220 s instead of 248 s and ``random_traffic`` in 4.4 s
-    instead of 5.2 s, with identical results. Yet in CI the default and link testbenches took
-    4,010 s of processor time to build, against 2,701 s before.
-  * The last object of the security testbench, the constructor code of the reduction engine
-    (one 7.4 MB file), compiled alone for about 14 minutes and held up its tests. Verilator's
-    ``--output-split-cfuncs`` has not been tried on it.
-  * In that run the tests of every build ran at the same time as the mutants, up to 12
-    simulations on eight cores. ``gbn_1e3`` alone took 1,026 s and set the end of the run.
-  * At ``-O0`` the reduction engine unit testbench compiles in 338 s of processor time instead
-    of 1,401 s at ``-Os`` and runs in 96 s instead of 9 s.
+* ``make ci`` has not been timed on two cores. The last run took 20 minutes and 112 minutes of
+  processor time on eight cores, so a two-core run should take about an hour. One run on
+  another day took 48 minutes and 321 minutes of processor time, with the top-level tests
+  using two to three times their usual processor time. The cause was not found. The last
+  object of the security testbench, the constructor code of the reduction engine (one 7.4 MB
+  file), compiles alone for several minutes, and Verilator's ``--output-split-cfuncs`` has not
+  been tried on it.
 
 * The mutant table was drawn and run before it was committed. Only its waiver column has
   changed since the draw.

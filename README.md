@@ -86,28 +86,28 @@ at once into one folder. ccache (in `build/ccache`) shares compiled objects betw
 mutant copies. Yosys checks the reduction lane and the AES pipeline once on their own,
 including that no input reaches an output without passing a register, and reads them as black boxes in the whole build, which hides no loop.
 
-The last `.ci/run`, on an eight-core machine, took 48 minutes (2,857 seconds in `make ci`) and
-321 minutes of processor time, measured by `make ci`, which prints both for every stage. This
-misses the aim of 30 minutes. Stages overlap, so their times add up to more than the whole run.
-Every test passed except the 20 listed in `dv/known_failing.txt`, and every other check
-passed. The memory of all CI processes peaked at 11.5 GB.
+The last `.ci/run`, on an eight-core machine, took 20 minutes (1,181 seconds in `make ci`) and
+112 minutes of processor time, measured by `make ci`, which prints both for every stage. Two
+proof runs outside CI shared the machine at the time. Stages overlap, so their times add up to
+more than the whole run. Every test passed except the 14 listed in `dv/known_failing.txt`, and
+every other check passed. The memory of all CI processes peaked at 13.2 GB.
 
 | Stage | Runs beside | Time (s) | Processor time (s) |
 | --- | --- | --- | --- |
-| Security build testbench (`build-sec`) | every stage but coverage | 1,622 | 3,974 |
-| Lint of three builds (`lint`) | builds | 424 | 447 |
-| Proofs (`formal`) | builds | 259 | 215 |
-| Elaboration of the default and link builds (`elab`) | builds | 465 | 604 |
-| Unit testbenches (`build-units`) | security build, lint, formal, elab | 459 | 1,558 |
-| Default and link testbenches (`build-top`) | security build and its elaboration | 1,366 | 4,010 |
-| Unit, link and default tests (`test-main`) | mutants, security build tests | 1,026 | 3,346 |
-| Mutants (`mutants`) | every test | 335 | 1,190 |
-| Security build tests (`test-sec`) | `test-main`, mutants | 929 | 3,016 |
-| Security build elaboration (`elab-sec`) | every build | 906 | 900 |
-| Coverage (`coverage`) | nothing | 6 | 5 |
+| Security build testbench (`build-sec`) | every stage but coverage | 832 | 1,596 |
+| Lint of three builds (`lint`) | builds | 239 | 202 |
+| Proofs (`formal`) | builds | 154 | 78 |
+| Elaboration of the default and link builds (`elab`) | builds | 241 | 248 |
+| Unit testbenches (`build-units`) | security build, lint, formal, elab | 224 | 649 |
+| Default and link testbenches (`build-top`) | security build and its elaboration | 560 | 1,410 |
+| Unit, link and default tests (`test-main`) | mutants, security build tests | 269 | 724 |
+| Mutants (`mutants`) | every test | 145 | 478 |
+| Security build tests (`test-sec`) | `test-main`, mutants | 346 | 990 |
+| Security build elaboration (`elab-sec`) | every build | 369 | 331 |
+| Coverage (`coverage`) | nothing | 3 | 2 |
 
 The run has not been timed on a two-core machine. Its processor time divided by two is about
-160 minutes, over the 120-minute limit. See the known issues for where the time goes.
+56 minutes, within the 120-minute limit.
 
 ## Measured results
 
