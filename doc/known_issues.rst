@@ -58,6 +58,13 @@ Weaknesses found by reasoning or probes
 * The credit proof takes the arbiter's rules as assumptions (a message starts only on
   ``start_ok``, stays on one VC and holds at most 32 granules). ``lmg_tx_arbiter`` itself is not
   in the proof.
+* The credit proof takes the peer's limits as free inputs under the rule that a limit is at most
+  the granules freed plus the buffer, and a re-initialization may come at any cycle. It does
+  not model the peer's receive buffer, the channel delay or the two ends re-initializing at
+  different times, so the credit rule across a re-initialization is checked only in
+  simulation (unit test ``protocol`` and the credit tests of the top level). A harness with an
+  abstract receiver and delayed channels was written, but k-induction did not decide it in
+  15 minutes, and a bounded check reached only 7 cycles in 10 minutes.
 * ``a_drain_bound`` uses ``[* 2]``. Verilator accepts it without a warning, and no failing run
   has shown that Verilator checks it.
 * Coverage counts a point as hit when any instance hit it, so a miss in one port or one tile
