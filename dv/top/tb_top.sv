@@ -1476,6 +1476,23 @@ module tb_top;
     finish_test();
   endtask
 
+  // Core reset of tile t with everything in flight made droppable, until the links are back.
+  // With flush set the crossbar on t drops what it was sending, otherwise its sources carry on
+  // inside their messages without a start.
+  task automatic core_reset(int t, bit flush);
+    sb.make_lossy();
+    rst_n[t] <= 1'b0;
+    note_core_reset(t);
+    if (flush) for (int p = 0; p < NumPorts; p++) src[t][p].flush();
+    quiet_sinks(t, 1'b1);
+    wait_cycles(60);
+    rst_n[t] <= 1'b1;
+    wait_cycles(2);
+    quiet_sinks(t, 1'b0);
+    wait_cycles(100);
+    wait_links('1, 60000);
+  endtask
+
   // Core reset of tile B alone; the crossbar on B drops what it was sending
   task automatic test_reset_core_mid_traffic();
     set_channels(16, 0, 1'b0);
@@ -1483,17 +1500,7 @@ module tb_top;
     traffic_all(400, '1);
     wait_cycles(3000);
     lmg_tb_log::info("reset_core_mid_traffic: core reset of tile B");
-    sb.make_lossy();
-    rst_n[TileB] <= 1'b0;
-    note_core_reset(TileB);
-    for (int p = 0; p < NumPorts; p++) src[TileB][p].flush();
-    quiet_sinks(TileB, 1'b1);
-    wait_cycles(60);
-    rst_n[TileB] <= 1'b1;
-    wait_cycles(2);
-    quiet_sinks(TileB, 1'b0);
-    wait_cycles(100);
-    wait_links('1, 60000);
+    core_reset(TileB, 1'b1);
     wait_cycles(500);
     sb.lossy = 1'b0;
     lmg_tb_log::info("reset_core_mid_traffic: links re-initialized, traffic after this point must be exact");
@@ -1514,16 +1521,7 @@ module tb_top;
     for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) snk[t][p].ready_pct = 60;
     wait_cycles(500);
     lmg_tb_log::info("reset_core_mid_message: core reset of tile A with s_axis and m_axis messages open");
-    sb.make_lossy();
-    rst_n[TileA] <= 1'b0;
-    note_core_reset(TileA);
-    quiet_sinks(TileA, 1'b1);
-    wait_cycles(60);
-    rst_n[TileA] <= 1'b1;
-    wait_cycles(2);
-    quiet_sinks(TileA, 1'b0);
-    wait_cycles(100);
-    wait_links('1, 60000);
+    core_reset(TileA, 1'b0);
     wait_cycles(500);
     sb.lossy = 1'b0;
     traffic_all(60, '1);
@@ -1626,18 +1624,8 @@ module tb_top;
       end
     end else begin
       lmg_tb_log::info($sformatf("%s: core reset of tile %s with the buffers held", name, tile_name(reset_tile)));
-      sb.make_lossy();
       keep_check_tile = peer;
-      rst_n[reset_tile] <= 1'b0;
-      note_core_reset(reset_tile);
-      for (int p = 0; p < NumPorts; p++) src[reset_tile][p].flush();
-      quiet_sinks(reset_tile, 1'b1);
-      wait_cycles(60);
-      rst_n[reset_tile] <= 1'b1;
-      wait_cycles(2);
-      quiet_sinks(reset_tile, 1'b0);
-      wait_cycles(100);
-      wait_links('1, 60000);
+      core_reset(reset_tile, 1'b1);
       keep_check_tile = -1;
       for (int p = 0; p < NumPorts; p++) begin
         if (reinit_seen[peer][p] != 1) begin
