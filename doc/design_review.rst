@@ -128,4 +128,4 @@ it. A test marked *not yet written* is listed in the known-issues document.
        own re-initialization was formed after the peer's. The credit rule across a
        re-initialization is given in the interface specification, section Credits.
      - Top tests ``reset_credit_hold_a``, ``reset_credit_hold_b``, ``retrain_credit_hold``,
-       unit test ``protocol`` (re-initializations at different times)
+       unit test ``protocol`` (re-initializations at different times), proof ``tx_credit``

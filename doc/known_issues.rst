@@ -58,13 +58,18 @@ Weaknesses found by reasoning or probes
 * The credit proof takes the arbiter's rules as assumptions (a message starts only on
   ``start_ok``, stays on one VC and holds at most 32 granules). ``lmg_tx_arbiter`` itself is not
   in the proof.
-* The credit proof takes the peer's limits as free inputs under the rule that a limit is at most
-  the granules freed plus the buffer, and a re-initialization may come at any cycle. It does
-  not model the peer's receive buffer, the channel delay or the two ends re-initializing at
-  different times, so the credit rule across a re-initialization is checked only in
-  simulation (unit test ``protocol`` and the credit tests of the top level). A harness with an
-  abstract receiver and delayed channels was written, but k-induction did not decide it in
-  15 minutes, and a bounded check reached only 7 cycles in 10 minutes.
+* The credit proof models the receiver of one VC in the abstract (granules held, freed and
+  kept at its re-initialization, headers through a two-entry queue that may lose any header).
+  It takes that receiver's rules as assumptions, among them that no header is formed in the
+  receiver's re-initialization cycle. Neither ``lmg_rx_buffer`` nor ``lmg_replay``, which build
+  those rules, is in the proof. The unit test ``protocol`` and the top credit tests check them
+  in simulation.
+* The credit proof has no reset input. It covers a core reset as the re-initialization that
+  follows it, which relies on the link state machine taking no flit between the two. That
+  property is not proved.
+* The credit proof needs its invariants proved in 11 ordered steps. With ``depth 1`` its base
+  case reaches no re-initialization, so a fault there shows as a failed induction (an
+  undecided proof, which fails the stage) and not as a counterexample trace.
 * ``a_drain_bound`` uses ``[* 2]``. Verilator accepts it without a warning, and no failing run
   has shown that Verilator checks it.
 * Coverage counts a point as hit when any instance hit it, so a miss in one port or one tile

@@ -195,8 +195,9 @@ What the models leave out
   flits. Exactly-once delivery is not claimed across a peer reset. The
   credit rule across a re-initialization (interface specification, section
   Credits) is checked instead by the ``protocol`` unit testbench, with the
-  two ends re-initializing at different times, and by the top tests
-  ``reset_credit_hold_a`` and ``reset_credit_hold_b``.
+  two ends re-initializing at different times, by the top tests
+  ``reset_credit_hold_a`` and ``reset_credit_hold_b``, and by the
+  ``tx_credit`` proof against a modelled receiver.
 * In ``pipe.m``, the crossbar frees one buffer unit per slot instead of at
   random, and the replay limit is 1. ``link.m`` keeps both free.
 * Header processing takes one slot in ``pipe.m``. A deeper receive

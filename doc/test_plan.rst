@@ -422,9 +422,17 @@ Proof                    What is proved (k-induction with ``smtbmc yices``)     
                          drains within three cycles, under any arrivals,        ``a_drain_bound``
                          duplicates and re-initializations. Depth 10.
 ``tx_credit``            ``lmg_tx_credit`` conserves credit per VC against a    ``a_credit_conserved``,
-                         reference counter, never goes below 0 or above the     ``a_credit_restart``,
-                         peer's grant, and gives ``start_ok`` exactly at 32     ``a_credit_in_range``
-                         granules. Depth 2.
+                         reference counter and gives ``start_ok`` exactly at    ``a_credit_restart``,
+                         32 granules. Against a modelled peer, through          ``a_credit_in_range``
+                         trainings that re-initialize the two ends in either
+                         order, the credit of a gated VC never goes below 0
+                         or above the 2,048-granule buffer. Once both ends
+                         share a link, credit plus granules in flight plus
+                         granules held by the peer never exceeds the buffer,
+                         and it is exactly the buffer when nothing is in
+                         flight, the peer holds nothing and the latest limit
+                         has arrived. Depth 1 in 11 steps, ``smtbmc
+                         bitwuzla``.
 ``red_gate``             ``lmg_red_gate`` commits only a ready context, reads   ``a_read_every_rank``,
                          every rank port at its next slot from a free bank,     ``a_read_next_slot``,
                          and hands the ALU operand ``r`` from the port of rank  ``a_issue_follows_commit``,
@@ -437,10 +445,34 @@ Proof                    What is proved (k-induction with ``smtbmc yices``)     
 ======================== ====================================================== ====================
 
 The assumptions are the interface rules of each unit: new flits arrive in sequence order at
-``lmg_replay``, flits arrive at most every other cycle at ``lmg_rx_reorder``, the peer's credit
-limit never passes its buffer and the arbiter starts a message only on ``start_ok``, and the
-NAK queue's caller never inserts while full or as a duplicate. The rank gate proof assumes
-only a start in reset.
+``lmg_replay``, flits arrive at most every other cycle at ``lmg_rx_reorder``, the peer of
+``lmg_tx_credit`` follows the receiver rules below and the arbiter starts a message only on
+``start_ok``, and the NAK queue's caller never inserts while full or as a duplicate. The rank
+gate proof assumes only a start in reset.
+
+The transmit credit proof models the peer of one VC, any of the four, chosen freely and held
+for the run. The other VCs take free limits. The peer holds granules, frees them at will and
+forms headers whose limit is its granules freed plus 2,048. Granules sent reach it after any
+delay, and headers come back through a two-entry queue that may lose any header. A training
+re-initializes each end once, in either order or in the same cycle. At its re-initialization
+the peer keeps at most the granules it holds, sets granules freed to minus that number and
+forms no header in that cycle. Granules and headers still in flight at the first
+re-initialization of a training are lost, and so are granules that the unit takes between the
+two re-initializations. A header reaches the unit only while the two ends are in the same link
+or in the cycle of the unit's own re-initialization, which ignores it.
+Every register of the unit starts at zero, its reset value, so the proof has no reset input. A
+second copy of the unit, held in reset, checks that reset gives every register the value that a
+re-initialization gives it. A core reset in mid-run therefore acts on this unit as an early
+re-initialization in the training that follows. That holds because the unit takes no header and
+spends no credit between a reset and the re-initialization at the end of its training, a
+property of the link state machine that this proof does not cover. The watched VC is a free input
+held by an assumption, because a register would be given an initial value of zero too.
+
+An induction over all invariants of this proof at once did not finish in five minutes, so the
+invariants are proved in 11 ordered steps. Each step runs in its own copy of the harness, with
+the earlier steps assumed and the later steps assumed in the cycle before, which is sound
+because the first invariant to fail would fail its own step. With ``ProofStep`` left at -1 the
+harness asserts every step at once.
 
 Coverage
 --------

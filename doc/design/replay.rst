@@ -234,7 +234,7 @@ Link control
        The slot selected in that cycle carries a null flit
    * - ``reinit`` (pulse)
      - Everything is discarded. ACK point, next sequence, queue, counts, pass and timer go to 0.
-       The slot selected in that cycle carries a null flit with sequence 0
+       No slot starts in that cycle, and the first flit of the new link starts in a later one
 
 Latency
 ~~~~~~~

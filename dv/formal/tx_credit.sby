@@ -1,16 +1,19 @@
-# Transmit credit: conserved per VC, never negative, never over the grant (unbounded, k-induction)
+# Transmit credit: conserved per VC, never negative, never over the peer's free space, across re-initializations (unbounded, k-induction)
 
 [options]
 mode prove
 multiclock off
-depth 2
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL lmg_pkg.sv lmg_tx_pkg.sv lmg_tx_credit.sv lmg_formal_tx_credit.sv --top lmg_formal_tx_credit
-prep -top lmg_formal_tx_credit
+read_slang -D SYNTHESIS -D FORMAL lmg_pkg.sv lmg_tx_pkg.sv lmg_tx_credit.sv lmg_formal_tx_credit.sv --top lmg_formal_tx_credit_steps
+prep -top lmg_formal_tx_credit_steps
+# Start every register of the unit at zero, its reset value, so that no reset input is free in
+# the induction step
+setundef -zero -init
 
 [files]
 --pycode-begin--
