@@ -468,6 +468,11 @@ spends no credit between a reset and the re-initialization at the end of its tra
 property of the link state machine that this proof does not cover. The watched VC is a free input
 held by an assumption, because a register would be given an initial value of zero too.
 
+With the modelled receiver allowed to form a header in its own re-initialization cycle, the
+fault that the credit rule across a re-initialization removes, a bounded run of the harness
+finds a trace in six cycles in which credit plus granules in flight and held exceeds the buffer.
+That run was made once by hand and is not part of ``make formal``.
+
 An induction over all invariants of this proof at once did not finish in five minutes, so the
 invariants are proved in 11 ordered steps. Each step runs in its own copy of the harness, with
 the earlier steps assumed and the later steps assumed in the cycle before, which is sound
