@@ -209,7 +209,7 @@ def scan_file(path):
             continue
 
         first = re.split(r"[^\w`$]", stripped)[0]
-        # Skip reset branches, from if (!rst_n) to its matching end
+        # Skip reset branches, from if (!rst_n) or if (!presetn) to its matching end
         if reset_depth:
             for token in re.findall(r"\b(begin|end)\b", code):
                 reset_depth += 1 if token == "begin" else -1
@@ -217,7 +217,7 @@ def scan_file(path):
                     break
             if reset_depth:
                 continue
-        if re.match(r"^\s*if\s*\(\s*!\s*rst_n\s*\)", code):
+        if re.match(r"^\s*if\s*\(\s*!\s*(?:rst_n|presetn)\s*\)", code):
             reset_depth = len(re.findall(r"\bbegin\b", code))
             continue
         match_if = IF_RE.match(code)
