@@ -44,8 +44,8 @@ Drawing the lines
 ``dv/mutants/draw.py`` draws the lines. ``dv/mutants/units.txt`` lists the RTL files of each
 unit. A candidate line holds logic (an assignment, a condition or a case item). Comments,
 declarations, instance port lists, blank lines, ``ifndef SYNTHESIS`` blocks with their
-assertions, constant tie-offs and reset branches are skipped, so the draw falls on functional
-logic rather than on reset values.
+assertions, constant tie-offs and reset branches (``if (!rst_n)`` and ``if (!presetn)``) are
+skipped, so the draw falls on functional logic rather than on reset values.
 
 A line is control when it is a condition (``if``, ``else if``, a case selector or a case item),
 when the signal it assigns is one bit wide, of an enum type (an FSM state) or has a control word
@@ -79,12 +79,12 @@ swap_operands      The operands of ``-`` or a relational operator swapped
 The table is committed before any of its rows is run, and draws only add rows. A row is never
 edited except for its waiver column, and it leaves the table only when it does not build or its
 line is gone. When the units still being written have their own tests, add them to
-``units.txt`` and append a new draw that covers only them, for example:
+``units.txt`` and append a new draw that covers only them. The second draw was made this way:
 
 .. code-block:: sh
 
-   dv/mutants/draw.py list red_engine
-   dv/mutants/draw.py draw d2 8 red_engine sec
+   dv/mutants/draw.py list red_engine regs
+   dv/mutants/draw.py draw d2 12 red_engine regs
 
 Survivors
 ---------
@@ -112,6 +112,8 @@ M025    Killed by a new check in ``tb_rx_order``: unused granules of a delivered
 M029    Killed by a new case in ``tb_tx_pack``: VC 0 with weight 2 is refilled under a slow link
         while VC 1 waits, and VC 0 must never send more than two messages in a row ahead of a
         waiting VC 1 message.
+M041    The strobe of each byte is copied nine times into an eight-bit slice, and the extra copy
+        is cut off. eqy proved the mutated ``lmg_regs`` equivalent.
 ======= ==========================================================================================
 
 Equivalence proofs
@@ -484,3 +486,161 @@ On one core they take about 40 seconds and 130 to 230 seconds, depending on the 
 minutes on eight jobs over 4,374 partitions. In the first run, under much heavier load, six
 builds passed the old limit of 1,200 seconds and were run again, which is why
 ``BUILD_TIMEOUT`` now defaults to one hour.
+
+Second draw
+~~~~~~~~~~~
+
+The second draw (``d2``, 12 rows, 6 control and 6 datapath) covers the reduction context,
+gate, output and register units, whose test is ``tb_red_engine``, and the tile register block
+with its APB bridge, whose test is ``tb_regs``. ``tb_regs`` drives the bridge and ``lmg_regs``
+over APB, with the APB clock at a different period from the core clock and with models of the reduction and security
+windows, and checks the register map, reset values, the byte strobes of SCRATCH and PORT_CTRL, control outputs, event
+counters, interrupts, unit windows, unmapped addresses and both resets against the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 16 8 12 48
+
+   * - Row
+     - Unit (test)
+     - Line
+     - Class
+     - Operator
+     - Planted fault and result
+   * - M031
+     - red_engine (``tb_red_engine``)
+     - ``lmg_red_out.sv:164``
+     - control
+     - drop_not
+     - Old: ``if (!ctx_enable[c]) begin``
+
+       New: ``if (ctx_enable[c]) begin``
+
+       Result: **killed** (tb_red_engine: context 4 chunk 1 poison 0, expected 1)
+   * - M032
+     - red_engine (``tb_red_engine``)
+     - ``lmg_red_out.sv:149``
+     - control
+     - swap_eq
+     - Old: ``!check_tag_q.poison && (check_sum_q != check_tag_q.checksum_sum);``
+
+       New: ``!check_tag_q.poison && (check_sum_q == check_tag_q.checksum_sum);``
+
+       Result: **killed** (tb_red_engine: context 3 chunk 1 poison 1, expected 0)
+   * - M033
+     - red_engine (``tb_red_engine``)
+     - ``lmg_red_out.sv:148``
+     - control
+     - and_or
+     - Old: ``assign checksum_error = (check_tag_q.fmt == FmtInt32) && (check_tag_q.op == OpSum) &&``
+
+       New: ``assign checksum_error = (check_tag_q.fmt == FmtInt32) || (check_tag_q.op == OpSum) &&``
+
+       Result: **killed** (tb_red_engine: context 0 chunk 0 poison 1, expected 0)
+   * - M034
+     - red_engine (``tb_red_engine``)
+     - ``lmg_red_gate.sv:215``
+     - control
+     - and_or
+     - Old: ``assign inject_taken = issue && inject_armed;``
+
+       New: ``assign inject_taken = issue || inject_armed;``
+
+       Result: **killed** (tb_red_engine: RESIDUES counter 0, expected 1)
+   * - M035
+     - red_engine (``tb_red_engine``)
+     - ``lmg_red_ctx_table.sv:97``
+     - datapath
+     - plus_minus
+     - Old: ``inflight[c] <= inflight[c] + CountBits'(committed) - CountBits'(freed);``
+
+       New: ``inflight[c] <= inflight[c] - CountBits'(committed) - CountBits'(freed);``
+
+       Result: **killed** (lmg_red_ctx_table: context 0 port 0 in flight past staged)
+   * - M036
+     - red_engine (``tb_red_engine``)
+     - ``lmg_red_ctx_checksum.sv:48``
+     - datapath
+     - swap_index_bit
+     - Old: ``carry_q <= level4[1];``
+
+       New: ``carry_q <= level4[0];``
+
+       Result: **killed** (tb_red_engine: context 0 chunk 0 poison 1, expected 0)
+   * - M037
+     - red_engine (``tb_red_engine``)
+     - ``lmg_red_ctx_checksum.sv:16``
+     - datapath
+     - drop_term
+     - Old: ``pair[0] = a ^ b ^ c;``
+
+       New: ``pair[0] = a ^ c;``
+
+       Result: **killed** (tb_red_engine: context 0 chunk 0 poison 1, expected 0)
+   * - M038
+     - red_engine (``tb_red_engine``)
+     - ``lmg_red_ctx_table.sv:112``
+     - datapath
+     - and_or
+     - Old: ``assign written[0] = written_valid[p][0] &&``
+
+       New: ``assign written[0] = written_valid[p][0] ||``
+
+       Result: **killed** (lmg_red_ctx_table: context 64 port 3 ring overfull)
+   * - M039
+     - regs (``tb_regs``)
+     - ``lmg_regs.sv:268``
+     - control
+     - invert_condition
+     - Old: ``if (core_strb[0]) begin``
+
+       New: ``if (!(core_strb[0])) begin``
+
+       Result: **killed** (tb_regs: port 0 retrain pulsed 0 times for a write of a83de00 to offset 000)
+   * - M040
+     - regs (``tb_regs``)
+     - ``lmg_regs.sv:231``
+     - control
+     - stuck_at_zero
+     - Old: ``sec_reg_req[p].addr  = {2'b00, core_addr[11:0]};``
+
+       New: ``sec_reg_req[p].addr  = 1'b0;``
+
+       Result: **killed** (tb_regs: access 0 to ba1c arrived as write 1 offset 0000)
+   * - M041
+     - regs (``tb_regs``)
+     - ``lmg_regs.sv:112``
+     - datapath
+     - const_off_by_one
+     - Old: ``write_mask[8*b+:8] = {8{core_strb[b]}};``
+
+       New: ``write_mask[8*b+:8] = {9{core_strb[b]}};``
+
+       Result: **equivalent** (eqy)
+   * - M042
+     - regs (``tb_regs``)
+     - ``lmg_regs.sv:270``
+     - datapath
+     - swap_index_bit
+     - Old: ``ctrl_q[port_index].fec_flag_only <= core_wdata[1];``
+
+       New: ``ctrl_q[port_index].fec_flag_only <= core_wdata[0];``
+
+       Result: **killed** (tb_regs: port 0 control outputs differ from the written registers)
+
+Summary of the run of the 12 rows of ``d2``: 11 killed, 1 proved equivalent by eqy (M041), 0
+survived, 0 waived, 0 no-build, 0 timed out. M035 and M038 are caught by the concurrent
+assertions of ``lmg_red_ctx_table`` inside ``tb_red_engine``. ``tb_regs`` was written after
+the rows were committed and before any of them was run, and no row needed a further test case.
+
+The rows were run with ``dv/mutants/run.sh M031 ... M042`` and the variables of ``make
+mutants``, with ``JOBS=4``, on an eight-core machine shared with other builds at a load
+average of about 20, and with a compiler cache that already held the objects of the unmutated
+unit tests. The eight ``tb_red_engine`` rows took 1,333 seconds and 1,588 seconds of processor
+time, about 200 seconds per row, nearly all of it the C++ compile of the mutated testbench.
+The four ``tb_regs`` rows took 248 seconds and 367 seconds of processor time, including the
+unit test build and the M041 proof (115 seconds with eqy's default of one job per core). The
+second draw therefore adds about 1,950 seconds of processor time to ``make mutants``, four
+times what the 30 rows of the first draw took in the last CI run. A quieter machine should
+take less, which has not been measured.

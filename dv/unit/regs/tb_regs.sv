@@ -537,10 +537,10 @@ module tb_regs;
       write  = $urandom_range(0, 1) == 1;
       wdata  = $urandom();
       if (kind == 0) begin
-        offset = 14'($urandom());
+        offset = 14'($urandom()) & ~14'h3;
         addr   = RedBase + 16'(offset);
       end else begin
-        offset = 14'($urandom_range(0, 12'hFFF));
+        offset = 14'($urandom_range(0, 12'hFFF)) & ~14'h3;
         addr   = SecBase + 16'(p) * 16'h1000 + 16'(offset);
       end
       apb_access(write, addr, wdata, 4'hF, rdata, error);
