@@ -32,9 +32,9 @@ Features not built yet
 
 * Cover points that no test reaches yet, listed as known coverage checks in
   ``dv/known_failing.txt``: the go-back-N pass started by a timer expiry on a flit replayed
-  three times, both poison events of the reduction engine (a second residue error on one beat,
-  and a contribution with a bad checksum), and every key switch of the security build, because
-  no test writes data under key slot 1.
+  three times, the poison event of the reduction engine after a second residue error on one
+  beat, and every key switch of the security build, because no test writes data under key
+  slot 1.
 * The standalone proof of the NAK queue (``nak_queue``) is undecided. k-induction with yices,
   bitwuzla and boolector and abc pdr all ran past 5 minutes, and bounded runs stall at 5 to 6
   cycles, too few to fill 8 entries. ``make formal`` runs it under a 120 s time-out and reports
@@ -102,6 +102,10 @@ Weaknesses found by reasoning or probes
 * The transmit path of the security unit adds two cycles, not one, because the tag must be in
   the flit when lmg_replay takes it.
 * Mutant M011 is waived: it only delays lane lock by a few cycles after a bubble.
+* The interface specification does not say what PSTRB does. The register block applies it to
+  every byte of ``SCRATCH`` and to byte 0 of ``PORT_CTRL``, and writes every other register
+  whole whatever PSTRB holds, where APB4 would leave the unselected bytes alone. ``tb_regs``
+  checks strobes on those two registers only.
 * The reduction lane and the AES pipeline run as Verilator hierarchical blocks in every
   testbench that holds them. This cuts the build time, but the unit tests of the ALU, the
   reduction engine and the security unit run about three times slower than with the blocks

@@ -266,6 +266,15 @@ Test                         What it checks                                     
                              other                                              whatever errors
 ``red_residue``              Six injected residue errors in mid-stream;         Corner case:
                              counted, results still exact and not poisoned      residue error
+``red_bad_checksum``         Five contributions with a checksum one too high,   Contribution
+                             in four chunks of three four-rank contexts (FP32   checks
+                             sum, BF16 max, INT32 sum), on rank 0, on two
+                             ranks of one chunk, and on the first and last
+                             chunk. Each of those chunks arrives poisoned on
+                             every port, every other chunk is exact,
+                             ``CHECKSUMS`` counts 5, ``POISONED`` 4,
+                             ``RESIDUES`` and ``DISCARDS`` 0, and every
+                             credit comes back
 ============================ ================================================== ================
 
 Security build
@@ -327,6 +336,7 @@ Every format with every operation                    ``red_formats``
 Contributions accepted while results are held        ``red_vc2_modes``
 Non-contribution discarded at an engine-mode port    ``red_vc2_modes``
 Residue error counted                                ``red_residue``
+Chunk poisoned by a contribution's bad checksum      ``red_bad_checksum``
 ==================================================== ==============================================
 
 The following are driven by the stimulus and reported in the log, but not yet checked as
@@ -581,5 +591,7 @@ The bins never hit are ``timer_third_replay`` of ``cg_go_back_n`` in every build
 ``poison_second_failure`` and ``poison_bad_checksum`` of ``cg_red_recovery`` in the builds
 with the engine, and in the security build every bin of ``cg_key_switch`` and, because the
 replay tests of that build fail, ``ninth_nak`` of ``cg_go_back_n`` and ``from_128`` of
-``cg_reorder``. Without the exclusions, the link build reached 88.6% of 414 line points in an
+``cg_reorder``. ``red_bad_checksum`` was added after that run. In the default build its own
+coverage data shows ``poison_bad_checksum`` hit four times, and ``make coverage`` has not been
+run again since. Without the exclusions, the link build reached 88.6% of 414 line points in an
 earlier run of ``make coverage``.

@@ -333,13 +333,49 @@ package lmg_tb_pkg;
       return fold(cfg.fmt, cfg.op, cfg.ranks, operand);
     endfunction
 
+    // Contributions sent with a wrong checksum, whose chunks must come back poisoned
+    bit bad_checksum[longint unsigned];
+    longint poisoned_checked;
+
+    function bit poison_expected(int c, int k);
+      for (int r = 0; r < MaxRanks; r++) if (bad_checksum.exists(key(c, k, r))) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Check the header of a poisoned result. Its block is not valid, so it is not compared.
+    function void poison_arrived(int port, granule_q_t g, bit err);
+      lmg_red_header_t h;
+      int c;
+      int k;
+      h = lmg_red_header_t'(g[0]);
+      c = int'(h.context_id);
+      k = next_result[port][c];
+      if (err) lmg_tb_log::fail($sformatf("poisoned result for context %0d on port %0d has TUSER error", c, port));
+      if (!port_mask[port]) lmg_tb_log::fail($sformatf("result on masked port %0d", port));
+      if (int'(h.chunk) != (k % (1 << ChunkBits))) begin
+        lmg_tb_log::fail($sformatf("port %0d context %0d: result for chunk %0d, expected chunk %0d",
+                                   port, c, h.chunk, k));
+      end
+      if (!h.poison) begin
+        lmg_tb_log::fail($sformatf("port %0d context %0d chunk %0d: a contribution had a bad checksum but the result is not poisoned",
+                                   port, c, k));
+      end
+      if (h.rank != '0 || h.fmt != ctx[c].fmt || h.op != ctx[c].op) begin
+        lmg_tb_log::fail($sformatf("port %0d context %0d chunk %0d: poisoned result rank %0d format %0d op %0d",
+                                   port, c, k, h.rank, h.fmt, h.op));
+      end
+      next_result[port][c] = k + 1;
+      results_checked++;
+      poisoned_checked++;
+    endfunction
+
     function granule_q_t contribution(int c, int k, int r);
       granule_q_t g;
       lmg_red_header_t h;
       block_t b;
       b = blocks[key(c, k, r)];
       h = '0;
-      h.checksum = checksum(b);
+      h.checksum = checksum(b) + (bad_checksum.exists(key(c, k, r)) ? 32'd1 : 32'd0);
       h.context_id = ContextBits'(c);
       h.chunk = ChunkBits'(k);
       h.rank = RankBits'(r);
@@ -568,7 +604,8 @@ package lmg_tb_pkg;
       if (red_active && tile == 0 && vc == VcReduction && red.is_result(g)) begin
         lmg_red_header_t h;
         h = lmg_red_header_t'(g[0]);
-        red.result_arrived(port, g, err);
+        if (red.poison_expected(int'(h.context_id), int'(h.chunk))) red.poison_arrived(port, g, err);
+        else red.result_arrived(port, g, err);
         if (accel[port] != null) accel[port].credit_return(int'(h.context_id));
         return;
       end

@@ -2048,6 +2048,8 @@ module tb_top;
     finish_test();
   endtask
 
+`include "tb_tests_mut.svh"
+
   //--------------------------------------------------------------------------------------------
   // Start-up and test selection
   //--------------------------------------------------------------------------------------------
@@ -2139,6 +2141,7 @@ module tb_top;
       "red_throughput": test_red_throughput();
       "red_error_seeds": test_red_error_seeds();
       "red_residue": test_red_residue();
+      "red_bad_checksum": test_red_bad_checksum();
       "sec_reset_rekey": test_sec_reset_rekey();
       default: lmg_tb_log::fail($sformatf("unknown test %s", test_name));
     endcase

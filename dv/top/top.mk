@@ -19,6 +19,7 @@ TOP_RTL_LOCAL := $(TOP_RTL_PKGS) $(filter-out $(TOP_RTL_PKGS),$(wildcard rtl/*.s
 TOP_RTL_LIST := $(if $(TOP_RTL_F),$(TOP_RTL_F),$(TOP_BUILD)/rtl_local.f)
 
 TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/lmg_tb_cover.sv dv/top/tb_top.sv
+TOP_TB_INC := dv/top/tb_tests_mut.svh
 TOP_DPI_SRC := dv/top/lmg_ref_dpi.c dv/top/lmg_ref_aes.c
 
 # Compile the reduction lane and the AES pipeline once for all their instances. Verilator 5.052
@@ -28,7 +29,7 @@ TOP_HIER_sec := $(TOP_HIER_default) -LDFLAGS Vlmg_sec_aes_pipe/liblmg_sec_aes_pi
 
 TOP_JOBS ?= 0
 TOP_VFLAGS := --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
-  -DLMG_TB_CFG=$(TOP_PARAM_$(TOP_CFG)) --top-module tb_top -Mdir $(TOP_BUILD) -o Vtb_top \
+  -DLMG_TB_CFG=$(TOP_PARAM_$(TOP_CFG)) +incdir+dv/top --top-module tb_top -Mdir $(TOP_BUILD) -o Vtb_top \
   $(TOP_HIER_$(TOP_CFG)) $(COVERAGE_VFLAGS) dv/lmg_tb.vlt
 
 # Tests of each build; the reduction tests need the engine, sec_reset_rekey needs security
@@ -38,7 +39,7 @@ TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles laten
   reset_core_mid_message reset_credit_hold_a reset_credit_hold_b retrain_credit_hold \
   reset_apb_alone reset_first_access reset_apb_in_core_reset idle_gaps
 TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_port_mask \
-  red_vc2_mixed red_throughput red_error_seeds red_residue
+  red_vc2_mixed red_throughput red_error_seeds red_residue red_bad_checksum
 TOP_TESTS_LONG := gbn_1e3
 TOP_TESTS_default := $(TOP_TESTS_LINK) $(TOP_TESTS_RED)
 TOP_TESTS_link := $(TOP_TESTS_LINK)
@@ -56,7 +57,7 @@ $(TOP_BUILD)/rtl_local.f: $(TOP_RTL_LOCAL)
 	@mkdir -p $(TOP_BUILD)
 	@printf '%s\n' $(TOP_RTL_LOCAL) > $@
 
-$(TOP_BUILD)/Vtb_top: $(TOP_RTL_LIST) $(TOP_RTL_LOCAL) $(TOP_TB_SRC) $(TOP_DPI_SRC) dv/lmg_hier.vlt \
+$(TOP_BUILD)/Vtb_top: $(TOP_RTL_LIST) $(TOP_RTL_LOCAL) $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_DPI_SRC) dv/lmg_hier.vlt \
   dv/lmg_tb.vlt
 	@mkdir -p $(TOP_BUILD)
 	$(TOP_VERILATOR) $(TOP_JOBS) OPT_FAST=-O1 $(TOP_VFLAGS) -f $(TOP_RTL_LIST) $(TOP_TB_SRC) $(abspath $(TOP_DPI_SRC)) \
