@@ -123,5 +123,10 @@ Weaknesses found by reasoning or probes
   file), compiles alone for several minutes, and Verilator's ``--output-split-cfuncs`` has not
   been tried on it.
 
-* The mutant table was drawn and run before it was committed. Only its waiver column has
-  changed since the draw.
+* The first 30 rows of the mutant table were drawn and run before they were committed. Only
+  their waiver column has changed since the draw. The second draw (M031 to M042) was committed
+  before any of its rows was run.
+* ``make ci`` has not been run with the second mutant draw. Its 12 rows took about 1,950
+  seconds of processor time on a loaded machine (see the mutant testing document), four times
+  the 478 seconds of the 30 earlier rows, mostly in compiling the reduction engine's unit
+  testbench once per row.

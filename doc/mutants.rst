@@ -496,7 +496,8 @@ with its APB bridge, whose test is ``tb_regs``. ``tb_regs`` drives the bridge an
 over APB, with the APB clock at a different period from the core clock and with models of the reduction and security
 windows, and checks the register map, reset values, the byte strobes of SCRATCH and PORT_CTRL, control outputs, event
 counters, interrupts, unit windows, unmapped addresses and both resets against the interface
-specification.
+specification. As above, every fault below is a deliberate test bug, planted only in its own
+copy.
 
 .. list-table::
    :header-rows: 1
