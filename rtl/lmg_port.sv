@@ -63,8 +63,23 @@ module lmg_port
   lmg_rx_adv_t        adv;
   logic               nak_taken;
   logic [SeqBits-1:0] release_seq;
-  logic [SeqBits-1:0] top_seq;
-  logic [SeqBits-1:0] hole_seq;
+
+  // In-order stage between the reorder buffer and the unpacker
+  logic [1:0]         stage_ready;
+  logic               stage_valid;
+  lmg_body_t          stage_body;
+  logic               verdict_pass;
+  logic               plain_valid;
+  lmg_body_t          plain_body;
+  logic [WindowBits-1:0] peek_seq;
+  // Key-slot look-ahead of the reorder buffer, used only with security
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               peek_held;
+  logic               peek_slot;
+  logic               next_valid;
+  logic               next_slot;
+  logic [1:0]         held_slots;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Link management
   lmg_link_ctl_t      link;
@@ -130,11 +145,22 @@ module lmg_port
       .tx_in_ready(packed_ready),
       .tx_out     (new_flit),
       .tx_out_ready(new_ready),
+      .rx_half    (dec_half),
       .rx_in      (checked_flit),
       .rx_out     (order_flit),
+      .stage_valid(stage_valid),
+      .stage_body (stage_body),
+      .stage_ready(stage_ready),
+      .verdict_pass(verdict_pass),
+      .plain_valid(plain_valid),
+      .plain_body (plain_body),
+      .next_valid (next_valid),
+      .next_slot  (next_slot),
+      .peek_seq   (peek_seq),
+      .peek_held  (peek_held),
+      .peek_slot  (peek_slot),
+      .held_slots (held_slots),
       .release_seq(release_seq),
-      .top_seq    (top_seq),
-      .hole_seq   (hole_seq),
       .reg_req    (sec_reg_req),
       .reg_rsp    (sec_reg_rsp),
       .irq        (sec_irq),
@@ -144,6 +170,11 @@ module lmg_port
     assign new_flit     = packed_flit;
     assign packed_ready = new_ready;
     assign order_flit   = checked_flit;
+    assign stage_ready  = '1;
+    assign verdict_pass = 1'b1;
+    assign plain_valid  = stage_valid;
+    assign plain_body   = stage_body;
+    assign peek_seq     = '0;
     assign sec_reg_rsp  = '0;
     assign sec_irq      = 1'b0;
     assign tag_error    = 1'b0;
@@ -273,8 +304,18 @@ module lmg_port
     .m_vc_ready   (m_vc_ready),
     .red_granules (red_granules),
     .release_seq  (release_seq),
-    .top_seq      (top_seq),
-    .hole_seq     (hole_seq),
+    .stage_ready  (stage_ready),
+    .stage_valid  (stage_valid),
+    .stage_body   (stage_body),
+    .verdict_pass (verdict_pass),
+    .plain_valid  (plain_valid),
+    .plain_body   (plain_body),
+    .peek_seq     (peek_seq),
+    .peek_held    (peek_held),
+    .peek_slot    (peek_slot),
+    .next_valid   (next_valid),
+    .next_slot    (next_slot),
+    .held_slots   (held_slots),
     .flit_received(flit_received),
     .duplicate    (duplicate),
     .out_of_window(out_of_window),

@@ -21,8 +21,18 @@ module lmg_rx_order
   input  logic           [      NumVcs-1:0] m_vc_ready,
   output lmg_granule_t   [SlotsPerHalf-1:0] red_granules,
   output logic           [     SeqBits-1:0] release_seq,
-  output logic           [     SeqBits-1:0] top_seq,
-  output logic           [     SeqBits-1:0] hole_seq,
+  input  logic           [             1:0] stage_ready,
+  output logic                              stage_valid,
+  output lmg_body_t                         stage_body,
+  input  logic                              verdict_pass,
+  input  logic                              plain_valid,
+  input  lmg_body_t                         plain_body,
+  input  logic           [  WindowBits-1:0] peek_seq,
+  output logic                              peek_held,
+  output logic                              peek_slot,
+  output logic                              next_valid,
+  output logic                              next_slot,
+  output logic           [             1:0] held_slots,
   output logic                              flit_received,
   output logic                              duplicate,
   output logic                              out_of_window,
@@ -35,8 +45,6 @@ module lmg_rx_order
   localparam int unsigned CountBits = $clog2(BeatGranules + 1);
   localparam int unsigned LostBits = $clog2(NumVcs + 1);
 
-  logic                                                            order_valid;
-  lmg_body_t                                                       order_body;
   logic                                                            nak_valid;
   logic      [     SeqBits-1:0]                                    nak_seq;
 
@@ -71,27 +79,33 @@ module lmg_rx_order
     .rx_flit      (rx_flit),
     .reinit       (link.reinit),
     .nak_taken    (nak_taken),
-    .out_valid    (order_valid),
-    .out_body     (order_body),
+    .stage_ready  (stage_ready),
+    .out_valid    (stage_valid),
+    .out_body     (stage_body),
+    .verdict_pass (verdict_pass),
+    .peek_seq     (peek_seq),
+    .peek_held    (peek_held),
+    .peek_slot    (peek_slot),
+    .next_valid   (next_valid),
+    .next_slot    (next_slot),
+    .held_slots   (held_slots),
     .nak_valid    (nak_valid),
     .nak_seq      (nak_seq),
     .release_seq  (release_seq),
-    .top_seq      (top_seq),
-    .hole_seq     (hole_seq),
     .flit_received(flit_received),
     .duplicate    (duplicate),
     .out_of_window(out_of_window),
     .nak_sent     (nak_sent)
   );
 
-  // Unpack one half flit per cycle
+  // Unpack one half flit per cycle, as the in-order stage passes it
   lmg_rx_unpack u_unpack (
     .clk           (clk),
     .rst_n         (rst_n),
     .flush         (link.reinit),
     .engine_mode   (ctrl.engine_mode),
-    .in_valid      (order_valid),
-    .in_body       (order_body),
+    .in_valid      (plain_valid),
+    .in_body       (plain_body),
     .out_data      (unpack_data),
     .out_keep      (unpack_keep),
     .out_pos       (unpack_pos),

@@ -8,13 +8,19 @@ module lmg_rx_reorder
   input  lmg_rx_flit_t               rx_flit,
   input  logic                       reinit,
   input  logic                       nak_taken,
+  input  logic         [        1:0] stage_ready,
   output logic                       out_valid,
   output lmg_body_t                  out_body,
+  input  logic                       verdict_pass,
+  input  logic         [WindowBits-1:0] peek_seq,
+  output logic                       peek_held,
+  output logic                       peek_slot,
+  output logic                       next_valid,
+  output logic                       next_slot,
+  output logic         [        1:0] held_slots,
   output logic                       nak_valid,
   output logic         [SeqBits-1:0] nak_seq,
   output logic         [SeqBits-1:0] release_seq,
-  output logic         [SeqBits-1:0] top_seq,
-  output logic         [SeqBits-1:0] hole_seq,
   output logic                       flit_received,
   output logic                       duplicate,
   output logic                       out_of_window,
@@ -22,6 +28,7 @@ module lmg_rx_reorder
 );
 
   localparam int unsigned SlotBits = WindowBits;
+  localparam int unsigned CountBits = WindowBits + 1;
   localparam logic [SeqBits-1:0] WindowSize = SeqBits'(WindowFlits);
   localparam logic [SeqBits-1:0] BehindStart = SeqBits'((1 << SeqBits) - WindowFlits);
 
@@ -32,32 +39,43 @@ module lmg_rx_reorder
   lmg_body_t                     body;
 
   logic        [    SeqBits-1:0] release_q;
+  logic        [    SeqBits-1:0] read_q;
   logic        [    SeqBits-1:0] top_q;
   logic        [    SeqBits-1:0] frontier_q;
   logic        [WindowFlits-1:0] held_q;
+  logic        [WindowFlits-1:0] held_slot_q;
+  logic        [1:0][CountBits-1:0] held_count_q;
   logic                          present_q;
+  logic                          check_q;
   logic                          straight_q;
   lmg_body_t                     straight_body_q;
   logic                          nak_pending_q;
   logic        [    SeqBits-1:0] nak_seq_q;
-  logic        [    SeqBits-1:0] hole_q;
+  logic                          renak_q;
 
   logic                          arrival;
   logic                          arrival_data;
   logic                          arrival_null;
   logic        [    SeqBits-1:0] offset;
+  logic        [    SeqBits-1:0] read_offset;
   logic        [    SeqBits-1:0] top_offset;
   logic        [    SeqBits-1:0] frontier_offset;
   logic                          in_window;
+  logic                          in_check;
   logic                          behind;
   logic                          slot_held;
-  logic                          release_held;
+  logic                          read_held;
+  logic                          read_slot;
+  logic                          pass;
+  logic                          fail;
+  logic                          allow;
   logic                          accept;
   logic                          straight;
   logic                          store;
   logic                          drain;
 
   logic        [    SeqBits-1:0] release_next;
+  logic        [    SeqBits-1:0] read_next;
   logic        [    SeqBits-1:0] top_next;
   logic        [    SeqBits-1:0] frontier_next;
   logic        [    SeqBits-1:0] frontier_advanced;
@@ -68,6 +86,8 @@ module lmg_rx_reorder
   logic                          frontier_arriving;
   logic                          nak_slot_free;
   logic                          nak_cancel;
+  logic                          renak_arriving;
+  logic                          renak_load;
   logic                          nak_load;
   logic                          frontier_step;
 
@@ -87,30 +107,39 @@ module lmg_rx_reorder
     body.slots    = {flit.slots_high, flit.slots_low};
   end
 
-  // Classify against the window
+  // Verdict of the flit presented in the cycle before
+  assign pass  = check_q && verdict_pass;
+  assign fail  = check_q && !verdict_pass;
+
+  // Classify against the window; the flit under check counts as received
   assign arrival         = rx_flit.valid && rx_flit.good && !reinit;
   assign arrival_data    = arrival && header.data;
   assign arrival_null    = arrival && !header.data;
   assign offset          = header.seq - release_q;
+  assign read_offset     = read_q - release_q;
   assign top_offset      = top_q - release_q;
   assign frontier_offset = frontier_q - release_q;
   assign in_window       = offset < WindowSize;
+  assign in_check        = offset < read_offset;
   assign behind          = offset >= BehindStart;
   assign slot_held       = held_q[header.seq[SlotBits-1:0]];
-  assign release_held    = held_q[release_q[SlotBits-1:0]];
+  assign read_held       = held_q[read_q[SlotBits-1:0]];
+  assign read_slot       = held_slot_q[read_q[SlotBits-1:0]];
 
-  assign accept          = arrival_data && in_window && !slot_held;
-  assign straight        = accept && (offset == '0) && (held_q == '0) && !present_q;
+  assign accept          = arrival_data && in_window && !in_check && !slot_held;
+
+  // The unpacker is busy for the cycle after each presentation, and a failed verdict rewinds the
+  // read pointer, so neither cycle presents. A blocked flit at read is stored instead.
+  assign allow           = !present_q && !fail;
+  assign straight        = accept && (header.seq == read_q) && (held_q == '0) && allow
+                         && stage_ready[header.key_slot];
   assign store           = accept && !straight;
-
-  // The unpacker is busy for the cycle after each presentation, so neither a straight flit nor a
-  // drain read may follow a presentation directly. A blocked flit at release is stored instead.
-  assign drain           = !reinit && !store && release_held && !present_q;
+  assign drain           = !reinit && !store && read_held && allow && stage_ready[read_slot];
 
   // Reorder RAM, one flit per word
   assign ram_req         = store || drain;
   assign ram_we          = store;
-  assign ram_addr        = store ? header.seq[SlotBits-1:0] : release_q[SlotBits-1:0];
+  assign ram_addr        = store ? header.seq[SlotBits-1:0] : read_q[SlotBits-1:0];
 
   lmg_ram_1p #(
     .Depth(WindowFlits),
@@ -124,8 +153,9 @@ module lmg_rx_reorder
     .rdata(ram_rdata)
   );
 
-  // Advance release and the held map
-  assign release_next = release_q + SeqBits'(straight || drain);
+  // Advance release on a pass; a fail leaves the slot empty and rewinds read to release
+  assign release_next = release_q + SeqBits'(pass);
+  assign read_next    = fail ? release_q : read_q + SeqBits'(straight || drain);
 
   always_comb begin
     held_next = held_q;
@@ -133,7 +163,7 @@ module lmg_rx_reorder
       held_next[header.seq[SlotBits-1:0]] = 1'b1;
     end
     if (drain) begin
-      held_next[release_q[SlotBits-1:0]] = 1'b0;
+      held_next[read_q[SlotBits-1:0]] = 1'b0;
     end
   end
 
@@ -147,6 +177,11 @@ module lmg_rx_reorder
     end
   end
 
+  // A failed flit is NAKed again ahead of the frontier. The frontier itself stays, so that no
+  // hole it has passed is NAKed twice.
+  assign renak_arriving = renak_q && accept && (header.seq == release_q);
+  assign renak_load = renak_q && !renak_arriving && nak_slot_free;
+
   // Walk the NAK frontier through the gap
   assign frontier_in_gap = frontier_offset < top_offset;
   assign frontier_held = held_q[frontier_q[SlotBits-1:0]];
@@ -155,49 +190,87 @@ module lmg_rx_reorder
   // so that a header built in the arrival cycle already carries an ACK instead.
   assign nak_cancel = nak_pending_q && arrival_data && (header.seq == nak_seq_q);
   assign nak_slot_free = !nak_pending_q || nak_taken || nak_cancel;
-  assign nak_load = frontier_in_gap && !frontier_held && !frontier_arriving && nak_slot_free;
-  assign frontier_step = frontier_in_gap && (frontier_held || frontier_arriving || nak_slot_free);
+  assign nak_load = frontier_in_gap && !frontier_held && !frontier_arriving && nak_slot_free
+                  && !renak_q;
+  assign frontier_step = frontier_in_gap
+                       && (frontier_held || frontier_arriving || (nak_slot_free && !renak_q));
   assign frontier_advanced = frontier_q + SeqBits'(frontier_step);
-  assign frontier_behind = frontier_advanced - release_next;
-  assign frontier_next = frontier_behind[SeqBits-1] ? release_next : frontier_advanced;
+  assign frontier_behind = frontier_advanced - read_next;
+  assign frontier_next = (frontier_behind[SeqBits-1] && !fail) ? read_next : frontier_advanced;
 
   // Sequence state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_q     <= '0;
+      read_q        <= '0;
       top_q         <= '0;
       frontier_q    <= '0;
       held_q        <= '0;
       present_q     <= 1'b0;
+      check_q       <= 1'b0;
       straight_q    <= 1'b0;
       nak_pending_q <= 1'b0;
       nak_seq_q     <= '0;
+      renak_q       <= 1'b0;
     end else if (reinit) begin
       release_q     <= '0;
+      read_q        <= '0;
       top_q         <= '0;
       frontier_q    <= '0;
       held_q        <= '0;
       present_q     <= 1'b0;
+      check_q       <= 1'b0;
       straight_q    <= 1'b0;
       nak_pending_q <= 1'b0;
       nak_seq_q     <= '0;
+      renak_q       <= 1'b0;
     end else begin
       release_q  <= release_next;
+      read_q     <= read_next;
       top_q      <= top_next;
       frontier_q <= frontier_next;
       held_q     <= held_next;
       present_q  <= straight || drain;
+      check_q    <= present_q;
       straight_q <= straight;
-      if (nak_load) begin
+      if (renak_load) begin
+        nak_pending_q <= 1'b1;
+        nak_seq_q     <= release_q;
+      end else if (nak_load) begin
         nak_pending_q <= 1'b1;
         nak_seq_q     <= frontier_q;
       end else if (nak_taken || nak_cancel) begin
         nak_pending_q <= 1'b0;
       end
+      if (fail) begin
+        renak_q <= 1'b1;
+      end else if (renak_load || renak_arriving) begin
+        renak_q <= 1'b0;
+      end
     end
   end
 
-  // Hold a straight flit for the unpacker
+  // Key slot of every held flit, and the number held per slot
+  always_ff @(posedge clk) begin
+    if (store) begin
+      held_slot_q[header.seq[SlotBits-1:0]] <= header.key_slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_count_q <= '0;
+    end else if (reinit) begin
+      held_count_q <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        held_count_q[k] <= held_count_q[k] + CountBits'(store && header.key_slot == 1'(k))
+                         - CountBits'(drain && read_slot == 1'(k));
+      end
+    end
+  end
+
+  // Hold a straight flit for the in-order stage
   always_ff @(posedge clk) begin
     if (straight) begin
       straight_body_q <= body;
@@ -207,45 +280,18 @@ module lmg_rx_reorder
   assign out_valid = present_q;
   assign out_body  = straight_q ? straight_body_q : ram_rdata;
 
-  // Find the oldest hole for keystream look-ahead
-  logic [WindowFlits-1:0] held_rotated;
-  logic [    SeqBits-1:0] first_free;
-  logic [    SeqBits-1:0] hole_next;
-
-  always_comb begin
-    for (int k = 0; k < WindowFlits; k++) begin
-      held_rotated[k] = held_q[SlotBits'(release_q[SlotBits-1:0]+SlotBits'(k))];
-    end
-  end
-
-  always_comb begin
-    first_free = WindowSize;
-    for (int k = WindowFlits - 1; k >= 0; k--) begin
-      if (!held_rotated[k]) begin
-        first_free = SeqBits'(k);
-      end
-    end
-    hole_next = (first_free < top_offset) ? release_q + first_free : release_q;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hole_q <= '0;
-    end else if (reinit) begin
-      hole_q <= '0;
-    end else begin
-      hole_q <= hole_next;
-    end
-  end
-
   // Outputs
+  assign peek_held     = held_q[peek_seq];
+  assign peek_slot     = held_slot_q[peek_seq];
+  assign next_valid    = read_held || (accept && (header.seq == read_q));
+  assign next_slot     = read_held ? read_slot : header.key_slot;
+  assign held_slots[0] = held_count_q[0] != '0;
+  assign held_slots[1] = held_count_q[1] != '0;
   assign nak_valid     = nak_pending_q && !nak_cancel;
   assign nak_seq       = nak_seq_q;
   assign release_seq   = release_q;
-  assign top_seq       = top_q;
-  assign hole_seq      = hole_q;
   assign flit_received = arrival_data;
-  assign duplicate     = arrival_data && ((in_window && slot_held) || behind);
+  assign duplicate     = arrival_data && ((in_window && (slot_held || in_check)) || behind);
   assign out_of_window = arrival_data && !in_window && !behind;
   assign nak_sent      = nak_taken && nak_pending_q;
 
@@ -254,23 +300,43 @@ module lmg_rx_reorder
   assert property (@(posedge clk) disable iff (!rst_n) rx_flit.valid |=> !rx_flit.valid)
   else $error("lmg_rx_reorder: flits on consecutive cycles");
 
-  // Pointer order release <= frontier <= top <= release + 256
+  // Pointer order release <= read <= release + 1, release <= frontier <= top <= release + 256
   assert property (@(posedge clk) disable iff (!rst_n) top_offset <= WindowSize)
   else $error("lmg_rx_reorder: top beyond the window");
 
   assert property (@(posedge clk) disable iff (!rst_n) frontier_offset <= top_offset)
   else $error("lmg_rx_reorder: NAK frontier beyond top");
 
+  assert property (@(posedge clk) disable iff (!rst_n) read_offset <= SeqBits'(1)
+                   && read_offset <= top_offset)
+  else $error("lmg_rx_reorder: read pointer out of range");
+
+  // Read runs ahead of release only while a presented flit waits for its verdict
+  assert property (@(posedge clk) disable iff (!rst_n) read_offset != '0 |-> present_q || check_q)
+  else $error("lmg_rx_reorder: read ahead of release without a flit under check");
+
+  // Release moves only on a passing verdict
+  assert property (@(posedge clk) disable iff (!rst_n) !reinit && release_next != release_q |-> pass)
+  else $error("lmg_rx_reorder: release moved without a pass");
+
   // Held flits lie in the window
   assert property (@(posedge clk) disable iff (!rst_n) store |-> in_window && !slot_held)
   else $error("lmg_rx_reorder: store outside the window or into a held slot");
 
-  // One RAM access and one presentation per cycle
+  // One RAM access and one presentation per cycle, and only to a ready stage
   assert property (@(posedge clk) disable iff (!rst_n) !(straight && drain))
   else $error("lmg_rx_reorder: straight flit and drain together");
 
   assert property (@(posedge clk) disable iff (!rst_n) present_q |=> !present_q)
   else $error("lmg_rx_reorder: presentations on consecutive cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fail |-> !straight && !drain)
+  else $error("lmg_rx_reorder: presentation in the cycle of a failed verdict");
+
+  // Held counts match the held map
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(held_count_q[0]) + 32'(held_count_q[1]) == 32'($countones(held_q)))
+  else $error("lmg_rx_reorder: held counts per key slot do not match the held map");
 
   // NAK handshake, held stable until taken
   assert property (@(posedge clk) disable iff (!rst_n) nak_taken |-> nak_pending_q)
@@ -299,7 +365,7 @@ module lmg_rx_reorder
     if (straight) begin
       check_out_seq_q <= header.seq;
     end else if (drain) begin
-      check_out_seq_q <= check_slot_seq[release_q[SlotBits-1:0]];
+      check_out_seq_q <= check_slot_seq[read_q[SlotBits-1:0]];
     end
   end
 
@@ -308,28 +374,28 @@ module lmg_rx_reorder
       check_delivered_q <= '0;
     end else if (reinit) begin
       check_delivered_q <= '0;
-    end else if (out_valid) begin
+    end else if (pass) begin
       check_delivered_q <= check_delivered_q + 1'b1;
     end
   end
 
-  // Delivery n after reset or re-initialization is sequence n
+  // Presentation n after reset or re-initialization, counting passes only, is sequence n
   a_deliver_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_valid |-> check_out_seq_q == check_delivered_q)
-  else $error("lmg_rx_reorder: sequence %0d delivered as delivery %0d", check_out_seq_q,
+  else $error("lmg_rx_reorder: sequence %0d presented as delivery %0d", check_out_seq_q,
               check_delivered_q);
 
-  a_release_counts_deliveries :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    release_q == check_delivered_q + SeqBits'(out_valid))
-  else $error("lmg_rx_reorder: release does not match the deliveries");
+  a_release_counts_passes :
+  assert property (@(posedge clk) disable iff (!rst_n) release_q == check_delivered_q)
+  else $error("lmg_rx_reorder: release does not match the passing deliveries");
 
-  // A held flit at release drains within three cycles
+  // A held flit at read drains within three cycles while the stage is ready for it
   a_drain_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (release_held && !drain && !reinit) [* 2] |=> drain || reinit)
-  else $error("lmg_rx_reorder: held flit at release not drained");
+    (read_held && stage_ready[read_slot] && !fail && !drain && !reinit) [* 2] |=>
+    drain || reinit || fail || !stage_ready[read_slot] || !read_held)
+  else $error("lmg_rx_reorder: held flit at read not drained");
 `endif
 
 endmodule

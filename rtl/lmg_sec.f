@@ -45,6 +45,7 @@ rtl/lmg_sec_keys.sv
 rtl/lmg_sec_keystream.sv
 rtl/lmg_sec_regs.sv
 rtl/lmg_sec_rx.sv
+rtl/lmg_sec_rx_hash.sv
 rtl/lmg_sec_sbox.sv
 rtl/lmg_sec_tx.sv
 rtl/lmg_sync.sv

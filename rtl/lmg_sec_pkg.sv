@@ -33,20 +33,11 @@ package lmg_sec_pkg;
   typedef logic [HashBlocks-1:0][AesBits-1:0] lmg_sec_powers_t;
   typedef logic [StreamBlocks-1:0][AesBits-1:0] lmg_sec_stream_t;
 
-  // Keystream request kinds
-  typedef enum logic [1:0] {
-    StreamTop    = 2'd0,
-    StreamHole   = 2'd1,
-    StreamDemand = 2'd2,
-    StreamNext   = 2'd3
-  } lmg_sec_kind_e;
-
+  // Keystream request; the epoch marks requests made before a flush
   typedef struct packed {
     logic [ExtSeqBits-1:0] ext;
     logic                  slot;
-    lmg_sec_kind_e         kind;
-    logic [EpochBits-1:0]  key_epoch;
-    logic [EpochBits-1:0]  top_epoch;
+    logic [EpochBits-1:0]  epoch;
   } lmg_sec_req_t;
 
   // GF(2^8) product modulo x^8 + x^4 + x^3 + x + 1
@@ -150,6 +141,12 @@ package lmg_sec_pkg;
     return AesBits'(desc[79:56]);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Bit offset of a slot in the flit
+  function automatic int unsigned flit_slot_bit(input int unsigned slot);
+    return 8 * ((slot < SlotsPerHalf) ? Slot0Offset + slot * GranuleBytes
+                                      : Slot7Offset + (slot - SlotsPerHalf) * GranuleBytes);
+  endfunction
 
   // Rebuild an extended sequence from a sequence and a reference point before it
   function automatic logic [ExtSeqBits-1:0] ext_forward(input logic [SeqBits-1:0] seq,

@@ -14,6 +14,7 @@ module lmg_sec_regs
   input  logic                                  key_busy,
   input  logic                                  key_loaded,
   input  logic [1:0]                            tx_free,
+  input  logic [NumKeySlots-1:0]                load_allowed,
   input  logic                                  tag_error,
   output logic                                  tx_slot,
   output logic [NumKeySlots-1:0]                commit,
@@ -49,6 +50,7 @@ module lmg_sec_regs
   logic [5:0]                    slot_offset;
   logic                          write;
   logic                          mapped;
+  logic                          refused;
   logic [31:0]                   rdata;
 
   // Decode
@@ -82,6 +84,10 @@ module lmg_sec_regs
     end
   end
 
+  // Refuse a load of a slot that a flit still needs
+  assign refused = write && in_slots && slot_offset == 6'(LoadOffset) && reg_req.wdata[0]
+                && !load_allowed[slot_index];
+
   assign irq_set = {reinit, key_loaded, tag_error};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -102,7 +108,7 @@ module lmg_sec_regs
 
       // Register access
       if (reg_req.valid) begin
-        rsp_q <= '{valid: 1'b1, error: !mapped, rdata: mapped ? rdata : '0};
+        rsp_q <= '{valid: 1'b1, error: !mapped || refused, rdata: mapped ? rdata : '0};
       end
       if (write && mapped) begin
         if (in_slots) begin
@@ -111,7 +117,7 @@ module lmg_sec_regs
           end else if (slot_offset == 6'(SaltOffset)) begin
             salt_q[slot_index] <= reg_req.wdata;
           end else if (slot_offset == 6'(LoadOffset)) begin
-            commit_q[slot_index] <= reg_req.wdata[0];
+            commit_q[slot_index] <= reg_req.wdata[0] && !refused;
           end
         end else begin
           case (reg_req.addr)
@@ -149,6 +155,8 @@ module lmg_sec_regs
   assign irq     = |(irq_status_q & irq_enable_q);
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) commit_q != '0 |-> $past(write && !refused))
+  else $error("lmg_sec_regs: refused load committed");
   assert property (@(posedge clk) disable iff (!rst_n) reg_req.valid |=> reg_rsp.valid)
   else $error("lmg_sec_regs: request without a response");
 `endif

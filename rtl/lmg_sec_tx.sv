@@ -88,9 +88,7 @@ module lmg_sec_tx
   assign issue_req   = '{
     ext: gen_ext_q,
     slot: tx_slot,
-    kind: StreamNext,
-    key_epoch: epoch_q,
-    top_epoch: '0
+    epoch: epoch_q
   };
 
   lmg_sec_keystream u_keystream (
@@ -109,7 +107,7 @@ module lmg_sec_tx
 
   // Queue finished keystream; streams of an older epoch are dropped
   assign fifo_full  = fifo_valid_q[FifoDepth-1];
-  assign ks_current = ks_req.key_epoch == epoch_q && !flush;
+  assign ks_current = ks_req.epoch == epoch_q && !flush;
   assign ks_ready   = !ks_current || !fifo_full;
   assign push       = ks_valid && ks_current && !fifo_full;
   assign head       = fifo_q[0];

@@ -11,5 +11,8 @@ rtl/lmg_sec_keys.sv
 rtl/lmg_sec_regs.sv
 rtl/lmg_sec_tx.sv
 rtl/lmg_sec_rx.sv
+rtl/lmg_sec_rx_hash.sv
+rtl/lmg_ram_1p.sv
+rtl/lmg_rx_reorder.sv
 rtl/lmg_sec.sv
 dv/unit/sec/tb_sec.sv

@@ -14,6 +14,7 @@ module tb_sec;
   localparam int FirstSlotOne = 1100;
   localparam int FirstAfterReinit = 1240;
   localparam int TxReadyPercent = 80;
+  localparam int InOrderLatency = 7;
 
   // Register offsets
   localparam logic [13:0] AddrCtrl = 14'h000;
@@ -32,12 +33,6 @@ module tb_sec;
     logic [127:0]            tag;
   } record_t;
 
-  typedef struct {
-    int   index;
-    bit   null_flit;
-    bit   expect_good;
-    logic [FlitBits-1:0] sent;
-  } rx_expect_t;
 
   logic                   clk;
   logic                   rst_n;
@@ -52,31 +47,52 @@ module tb_sec;
   logic                   tx_in_ready;
   lmg_tx_flit_t           tx_out;
   logic                   tx_out_ready;
+  lmg_half_t              rx_half;
   lmg_rx_flit_t           rx_in;
   lmg_rx_flit_t           rx_out;
+  lmg_rx_flit_t [2:0]     crc_delay;
+  logic [HalfBits-1:0]    rx_in_first;
   logic [SeqBits-1:0]     release_seq;
-  logic [SeqBits-1:0]     top_seq;
-  logic [SeqBits-1:0]     hole_seq;
+  logic [1:0]             stage_ready;
+  logic                   stage_valid;
+  lmg_body_t              stage_body;
+  logic                   verdict_pass;
+  logic                   plain_valid;
+  lmg_body_t              plain_body;
+  logic                   next_valid;
+  logic                   next_slot;
+  logic [WindowBits-1:0]  peek_seq;
+  logic                   peek_held;
+  logic                   peek_slot;
+  logic [1:0]             held_slots;
+  logic                   nak_valid;
+  logic [SeqBits-1:0]     nak_seq;
   lmg_reg_req_t           reg_req;
   lmg_reg_rsp_t           reg_rsp;
   logic                   irq;
   logic                   tag_error;
 
   int                     tx_expect    [$];
-  rx_expect_t             rx_expect    [$];
   int                     tx_checked;
   int                     rx_checked;
   int                     tag_errors_seen;
   int                     tag_errors_expected;
   logic [SeqBits-1:0]     ack_seq_sent;
   logic                   ack_enable;
-  bit                     held         [1024];
+  logic [63:0]            rx_next_ext;
+  int                     rx_base_index;
+  logic [63:0]            rx_base_ext;
+  logic [63:0]            rx_last_ext;
+  int                     sent_cycle   [bit [63:0]];
+  bit                     renak_due    [int];
+  int                     renaks_seen;
+  int                     replay_queue [$];
+  int                     renaks_expected;
+  int                     refusals;
   int                     tx_first_cycle;
   int                     tx_latency;
-  int                     rx_sent_cycle [$];
   int                     rx_latency_max;
   int                     rx_latency_min;
-  int                     nulls_dropped;
 
   lmg_sec u_dut (
     .clk         (clk),
@@ -86,16 +102,71 @@ module tb_sec;
     .tx_in_ready (tx_in_ready),
     .tx_out      (tx_out),
     .tx_out_ready(tx_out_ready),
+    .rx_half     (rx_half),
     .rx_in       (rx_in),
     .rx_out      (rx_out),
+    .stage_valid (stage_valid),
+    .stage_body  (stage_body),
+    .stage_ready (stage_ready),
+    .verdict_pass(verdict_pass),
+    .plain_valid (plain_valid),
+    .plain_body  (plain_body),
+    .next_valid  (next_valid),
+    .next_slot   (next_slot),
+    .peek_seq    (peek_seq),
+    .peek_held   (peek_held),
+    .peek_slot   (peek_slot),
+    .held_slots  (held_slots),
     .release_seq (release_seq),
-    .top_seq     (top_seq),
-    .hole_seq    (hole_seq),
     .reg_req     (reg_req),
     .reg_rsp     (reg_rsp),
     .irq         (irq),
     .tag_error   (tag_error)
   );
+
+  // The reorder unit presents flits to the in-order stage and takes its verdicts
+  lmg_rx_reorder u_reorder (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rx_flit      (rx_out),
+    .reinit       (link.reinit),
+    .nak_taken    (nak_valid),
+    .stage_ready  (stage_ready),
+    .out_valid    (stage_valid),
+    .out_body     (stage_body),
+    .verdict_pass (verdict_pass),
+    .peek_seq     (peek_seq),
+    .peek_held    (peek_held),
+    .peek_slot    (peek_slot),
+    .next_valid   (next_valid),
+    .next_slot    (next_slot),
+    .held_slots   (held_slots),
+    .nak_valid    (nak_valid),
+    .nak_seq      (nak_seq),
+    .release_seq  (release_seq),
+    .flit_received(),
+    .duplicate    (),
+    .out_of_window(),
+    .nak_sent     ()
+  );
+
+  // The CRC check hands over each flit three cycles after its second half
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_delay <= '0;
+    end else begin
+      crc_delay[0] <= '{valid: rx_half.valid && rx_half.second, good: 1'b1,
+                        data: {rx_half.data, rx_in_first}};
+      crc_delay[1] <= crc_delay[0];
+      crc_delay[2] <= crc_delay[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rx_half.valid && !rx_half.second) rx_in_first <= rx_half.data;
+  end
+
+  assign rx_in = crc_delay[2];
 
   // Clock and watchdog
   initial clk = 1'b0;
@@ -125,6 +196,27 @@ module tb_sec;
     while (!reg_rsp.valid) @(negedge clk);
     if (reg_rsp.error) $fatal(1, "tb_sec: register error at 0x%03h", addr);
     rdata = reg_rsp.rdata;
+  endtask
+
+  // A LOAD that must be refused with PSLVERR and leave the slot as it was
+  task automatic refused_load(input int index, input string why);
+    logic [13:0] base;
+    logic [31:0] value_before;
+    logic [31:0] value_after;
+    base = AddrSlotBase + 14'(index * 'h40);
+    reg_read(base + 14'h24, value_before);
+    @(negedge clk);
+    reg_req = '{valid: 1'b1, write: 1'b1, addr: base + 14'h24, wdata: 32'h1};
+    @(negedge clk);
+    reg_req = '0;
+    while (!reg_rsp.valid) @(negedge clk);
+    if (!reg_rsp.error) $fatal(1, "tb_sec: LOAD of slot index %0d accepted while %s", index, why);
+    repeat (4) @(negedge clk);
+    reg_read(base + 14'h24, value_after);
+    if (value_after !== value_before || value_after[0] !== 1'b1)
+      $fatal(1, "tb_sec: refused LOAD of slot index %0d changed it, 0x%h to 0x%h", index, value_before, value_after);
+    refusals++;
+    $display("tb_sec: cycle %0d LOAD of slot index %0d refused while %s", cycle, index, why);
   endtask
 
   task automatic reg_write(input logic [13:0] addr, input logic [31:0] wdata);
@@ -195,20 +287,24 @@ module tb_sec;
     return flit;
   endfunction
 
+  // Send a flit as two halves on consecutive cycles, the way the FEC decoder passes it on
   task automatic send_rx_flit(input logic [FlitBits-1:0] flit, input int index, input bit null_flit,
                               input bit expect_good, input int gap);
-    rx_expect_t entry;
+    lmg_header_t header;
+    header = flit_header(flit);
     @(negedge clk);
-    rx_in = '{valid: 1'b1, good: 1'b1, data: flit};
-    entry = '{index: index, null_flit: null_flit, expect_good: expect_good, sent: flit};
-    rx_expect.push_back(entry);
-    rx_sent_cycle.push_back(cycle);
+    rx_half = '{valid: 1'b1, second: 1'b0, data: flit[HalfBits-1:0]};
+    @(negedge clk);
+    rx_half = '{valid: 1'b1, second: 1'b1, data: flit[FlitBits-1:HalfBits]};
+    if (!null_flit && !sent_cycle.exists(records[index].ext)) sent_cycle[records[index].ext] = cycle - 1;
+    if (!null_flit && expect_good && (rx_last_ext == '1 || records[index].ext > rx_last_ext))
+      rx_last_ext = records[index].ext;
     if (!expect_good) begin
       tag_errors_expected++;
       $display("tb_sec: cycle %0d record %0d sent to fail its tag", cycle, index);
     end
     @(negedge clk);
-    rx_in = '0;
+    rx_half = '0;
     repeat (gap) @(negedge clk);
   endtask
 
@@ -257,78 +353,44 @@ module tb_sec;
     if (rst_n && tx_out.valid && tx_first_cycle >= 0 && tx_latency < 0) tx_latency = cycle - tx_first_cycle;
   end
 
-  // Receive checker and pointer model of the reorder unit
+  // Receive checker: flits leave the in-order stage in extended-sequence order with the
+  // plaintext of the package
   always @(posedge clk) begin
-    if (rst_n && link.reinit) begin
-      for (int i = 0; i < 1024; i++) held[i] = 1'b0;
-      release_seq <= '0;
-      top_seq <= '0;
-      hole_seq <= '0;
-    end else if (rst_n && rx_out.valid) begin
-      rx_expect_t entry;
-      lmg_header_t header;
-      logic [SeqBits-1:0] release_next;
-      logic [SeqBits-1:0] top_next;
-      logic [SeqBits-1:0] hole_next;
-      int sent_cycle;
-      if (rx_expect.size() == 0) $fatal(1, "tb_sec: unexpected receive flit");
-      header = flit_header(rx_out.data);
-      entry = rx_expect.pop_front();
-      sent_cycle = rx_sent_cycle.pop_front();
-
-      // A queued null flit may be dropped once another flit follows it
-      while (entry.null_flit && header.data && rx_expect.size() != 0) begin
-        nulls_dropped++;
-        entry = rx_expect.pop_front();
-        sent_cycle = rx_sent_cycle.pop_front();
+    if (rst_n && !link.reinit && plain_valid) begin
+      int index;
+      int latency;
+      index = rx_base_index + int'(rx_next_ext - rx_base_ext);
+      if (rx_last_ext == '1 || rx_next_ext > rx_last_ext)
+        $fatal(1, "tb_sec: delivery past the last flit sent");
+      if (plain_body.key_slot !== records[index].slot)
+        $fatal(1, "tb_sec: record %0d delivered with key slot %0b", index, plain_body.key_slot);
+      if (plain_body.desc[DataSlots-1:0] !== records[index].desc[DataSlots*5-1:0])
+        $fatal(1, "tb_sec: record %0d descriptors changed", index);
+      for (int s = 0; s < DataSlots; s++) begin
+        if (plain_body.slots[s] !== data_slot(records[index].plain, s))
+          $fatal(1, "tb_sec: record %0d plaintext slot %0d", index, s);
       end
-      if (cycle - sent_cycle > rx_latency_max) rx_latency_max = cycle - sent_cycle;
-      if (cycle - sent_cycle < rx_latency_min) rx_latency_min = cycle - sent_cycle;
-      if (rx_out.good !== entry.expect_good)
-        $fatal(1, "tb_sec: record %0d good %0b, expected %0b", entry.index, rx_out.good,
-               entry.expect_good);
-      if (rx_out.data[127:0] !== entry.sent[127:0])
-        $fatal(1, "tb_sec: record %0d header or descriptors changed", entry.index);
-      if (entry.expect_good && !entry.null_flit) begin
-        for (int s = 0; s < DataSlots; s++) begin
-          if (rx_out.data[slot_bit(s)+:SlotBits] !== data_slot(records[entry.index].plain, s))
-            $fatal(1, "tb_sec: record %0d plaintext slot %0d", entry.index, s);
-        end
-      end
-      release_next = release_seq;
-      top_next = top_seq;
-      if (rx_out.good && header.data) begin
-        logic [SeqBits-1:0] offset;
-        offset = header.seq - release_seq;
-        if (offset < 256) begin
-          held[header.seq] = 1'b1;
-          if (offset >= SeqBits'(top_seq - release_seq)) top_next = header.seq + 1'b1;
-        end
-        while (held[release_next]) begin
-          held[release_next] = 1'b0;
-          release_next = release_next + 1'b1;
-        end
-        if (SeqBits'(top_next - release_next) > SeqBits'(512)) top_next = release_next;
-      end else if (rx_out.good) begin
-        if (SeqBits'(header.seq - release_seq) <= 256
-            && SeqBits'(header.seq - release_seq) > SeqBits'(top_seq - release_seq))
-          top_next = header.seq;
-      end
-      hole_next = release_next;
-      for (int k = 0; k < 256; k++) begin
-        logic [SeqBits-1:0] probe;
-        probe = release_next + SeqBits'(k);
-        if (probe == top_next) break;
-        if (!held[probe]) begin
-          hole_next = probe;
-          break;
-        end
-      end
-      release_seq <= release_next;
-      top_seq <= top_next;
-      hole_seq <= hole_next;
+      latency = cycle - sent_cycle[rx_next_ext];
+      if (latency > rx_latency_max) rx_latency_max = latency;
+      if (latency < rx_latency_min) rx_latency_min = latency;
+      rx_next_ext = rx_next_ext + 1;
       rx_checked++;
       if (rx_checked % 200 == 0) $display("tb_sec: cycle %0d %0d receive flits checked", cycle, rx_checked);
+    end
+  end
+
+  // Every flit that fails at the in-order point is NAKed again
+  always @(posedge clk) begin
+    if (rst_n && u_reorder.fail) begin
+      renak_due[int'(release_seq)] = 1'b1;
+      renaks_expected++;
+    end
+    if (rst_n && nak_valid && renak_due.exists(int'(nak_seq))) begin
+      logic [63:0] ext;
+      renak_due.delete(int'(nak_seq));
+      renaks_seen++;
+      ext = rx_next_ext + 64'(SeqBits'(nak_seq - rx_next_ext[SeqBits-1:0]));
+      replay_queue.push_back(rx_base_index + int'(ext - rx_base_ext));
     end
   end
 
@@ -344,11 +406,17 @@ module tb_sec;
   task automatic wait_drained();
     int waited;
     waited = 0;
-    while (tx_expect.size() != 0 || rx_expect.size() != 0) begin
+    while (tx_expect.size() != 0 || (rx_last_ext != '1 && rx_next_ext <= rx_last_ext)) begin
+      if (replay_queue.size() != 0) begin
+        int index;
+        index = replay_queue.pop_front();
+        $display("tb_sec: cycle %0d record %0d replayed after its NAK", cycle, index);
+        send_rx(index, 0, 1);
+      end
       @(negedge clk);
       waited++;
-      if (waited > 2000) $fatal(1, "tb_sec: %0d transmit and %0d receive flits never came out",
-                                tx_expect.size(), rx_expect.size());
+      if (waited > 2000) $fatal(1, "tb_sec: %0d transmit flits and receive from %0d never came out",
+                                tx_expect.size(), rx_next_ext);
     end
     repeat (10) @(negedge clk);
   endtask
@@ -391,16 +459,19 @@ module tb_sec;
     tx_latency = -1;
     rx_latency_max = 0;
     rx_latency_min = 1000;
-    nulls_dropped = 0;
+    rx_next_ext = 0;
+    rx_base_index = 0;
+    rx_base_ext = 0;
+    rx_last_ext = '1;
+    renaks_seen = 0;
+    renaks_expected = 0;
+    refusals = 0;
     ack_enable = 1'b0;
     ack_seq_sent = '0;
     link = '0;
     tx_in = '0;
-    rx_in = '0;
+    rx_half = '0;
     reg_req = '0;
-    release_seq = '0;
-    top_seq = '0;
-    hole_seq = '0;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -437,13 +508,19 @@ module tb_sec;
     if (tx_latency != 2) $fatal(1, "tb_sec: transmit latency %0d cycles, expected 2", tx_latency);
     $display("tb_sec: phase 1 done, transmit latency %0d cycles, receive latency up to %0d cycles",
              tx_latency, rx_latency_max);
-    if (rx_latency_max > 5) $fatal(1, "tb_sec: in-order receive latency %0d cycles, over 5", rx_latency_max);
+    if (rx_latency_max > InOrderLatency)
+      $fatal(1, "tb_sec: in-order receive latency %0d cycles, over %0d", rx_latency_max, InOrderLatency);
     expect_status(32'h3F, 32'h25, "slot 0 keys valid and in use, slot 1 free");
+
+    // Loads of slots in use are refused
+    refused_load(0, "transmit slot 0 is selected");
+    refused_load(2, "receive slot 0 holds the last flit released");
 
     // Phase 2: switch to slot 1 with corrupted, lost and reordered receive flits
     load_key(1, 1);
     load_key(3, 1);
     reg_write(AddrCtrl, 32'h1);
+    refused_load(0, "transmit slot 0 is not free");
     ack_enable = 1'b1;
     ack_seq_sent = SeqBits'(FirstSlotOne);
     for (int i = FirstSlotOne; i < FirstSlotOne + 20; i++) order.push_back(i);
@@ -472,6 +549,15 @@ module tb_sec;
     wait_drained();
     $display("tb_sec: phase 2 done, receive latency up to %0d cycles", rx_latency_max);
     expect_status(32'h3F, 32'h1F, "both slots valid, slot 0 free, slot 1 in use");
+    refused_load(3, "receive slot 1 holds the last flit released");
+    refused_load(1, "transmit slot 1 is selected");
+    if (renaks_seen != renaks_expected || renaks_expected != 2)
+      $fatal(1, "tb_sec: %0d of %0d failed flits NAKed again, expected 2", renaks_seen, renaks_expected);
+    $display("tb_sec: %0d failed flits NAKed again", renaks_seen);
+
+    // Receive slot 0 is no longer used, so it loads again, and slot 1 stays valid
+    load_key(2, 0);
+    expect_status(32'h0F, 32'h0F, "receive slot 0 reloaded beside slot 1");
 
     // Tag error count and interrupt
     if (tag_errors_seen != tag_errors_expected)
@@ -502,9 +588,14 @@ module tb_sec;
     tx_in.valid = 1'b1;
     repeat (100) begin
       @(negedge clk);
-      if (tx_in_ready) $fatal(1, "tb_sec: transmit ready after re-initialization");
+      if (tx_in_ready) $fatal(1, "tb_sec: transmit ready value_after re-initialization");
     end
     tx_in.valid = 1'b0;
+    rx_next_ext = 0;
+    rx_base_index = FirstAfterReinit;
+    rx_base_ext = 0;
+    rx_last_ext = '1;
+    sent_cycle.delete();
     send_rx(FirstAfterReinit, 3, 2);
     wait_drained();
     $display("tb_sec: data held off and received flit dropped without keys");
@@ -527,8 +618,9 @@ module tb_sec;
 
     $display("tb_sec: %0d transmit and %0d receive flits checked, %0d tag errors", tx_checked,
              rx_checked, tag_errors_seen);
-    $display("tb_sec: receive latency %0d to %0d cycles from rx_in to rx_out, %0d null flits dropped",
-             rx_latency_min, rx_latency_max, nulls_dropped);
+    $display("tb_sec: receive latency %0d to %0d cycles, first half to in-order output, %0d refused loads",
+             rx_latency_min, rx_latency_max, refusals);
+    if (refusals != 5) $fatal(1, "tb_sec: %0d refused loads, expected 5", refusals);
     $display("PASS tb_sec");
     $finish;
   end
