@@ -78,7 +78,10 @@ module tb_protocol;
   lmg_axis_req_t m_axis_req_a, m_axis_req_b;
   lmg_axis_rsp_t m_axis_rsp_a, m_axis_rsp_b;
   lmg_granule_t [SlotsPerHalf-1:0] red_granules_a, red_granules_b;
-  logic [SeqBits-1:0] release_a, release_b, top_a, top_b, hole_a, hole_b;
+  logic [SeqBits-1:0] release_a, release_b;
+  // No in-order stage here: every presented flit passes at once, as without security
+  logic stage_valid_a, stage_valid_b;
+  lmg_body_t stage_body_a, stage_body_b;
   logic flit_received_a, flit_received_b;
   logic duplicate_a, duplicate_b;
   logic out_of_window_a, out_of_window_b;
@@ -121,8 +124,18 @@ module tb_protocol;
       .m_vc_ready   (vc_ready_a),
       .red_granules (red_granules_a),
       .release_seq  (release_a),
-      .top_seq      (top_a),
-      .hole_seq     (hole_a),
+      .stage_ready  (2'b11),
+      .stage_valid  (stage_valid_a),
+      .stage_body   (stage_body_a),
+      .verdict_pass (1'b1),
+      .plain_valid  (stage_valid_a),
+      .plain_body   (stage_body_a),
+      .peek_seq     ('0),
+      .peek_held    (),
+      .peek_slot    (),
+      .next_valid   (),
+      .next_slot    (),
+      .held_slots   (),
       .flit_received(flit_received_a),
       .duplicate    (duplicate_a),
       .out_of_window(out_of_window_a),
@@ -165,8 +178,18 @@ module tb_protocol;
       .m_vc_ready   (vc_ready_b),
       .red_granules (red_granules_b),
       .release_seq  (release_b),
-      .top_seq      (top_b),
-      .hole_seq     (hole_b),
+      .stage_ready  (2'b11),
+      .stage_valid  (stage_valid_b),
+      .stage_body   (stage_body_b),
+      .verdict_pass (1'b1),
+      .plain_valid  (stage_valid_b),
+      .plain_body   (stage_body_b),
+      .peek_seq     ('0),
+      .peek_held    (),
+      .peek_slot    (),
+      .next_valid   (),
+      .next_slot    (),
+      .held_slots   (),
       .flit_received(flit_received_b),
       .duplicate    (duplicate_b),
       .out_of_window(out_of_window_b),

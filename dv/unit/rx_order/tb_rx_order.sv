@@ -28,7 +28,12 @@ module tb_rx_order;
   lmg_granule_t   [SlotsPerHalf-1:0] red_granules;
   logic           [     SeqBits-1:0] release_seq;
   logic           [     SeqBits-1:0] top_seq;
-  logic           [     SeqBits-1:0] hole_seq;
+  logic           [             1:0] stage_ready;
+  logic                              stage_valid;
+  lmg_body_t                         stage_body;
+  logic                              verdict_pass;
+  logic                              plain_valid;
+  lmg_body_t                         plain_body;
   logic                              flit_received;
   logic                              duplicate;
   logic                              out_of_window;
@@ -50,14 +55,82 @@ module tb_rx_order;
     .m_vc_ready   (m_vc_ready),
     .red_granules (red_granules),
     .release_seq  (release_seq),
-    .top_seq      (top_seq),
-    .hole_seq     (hole_seq),
+    .stage_ready  (stage_ready),
+    .stage_valid  (stage_valid),
+    .stage_body   (stage_body),
+    .verdict_pass (verdict_pass),
+    .plain_valid  (plain_valid),
+    .plain_body   (plain_body),
+    .peek_seq     ('0),
+    .peek_held    (),
+    .peek_slot    (),
+    .next_valid   (),
+    .next_slot    (),
+    .held_slots   (),
     .flit_received(flit_received),
     .duplicate    (duplicate),
     .out_of_window(out_of_window),
     .nak_sent     (nak_sent),
     .lost_message (lost_message)
   );
+
+  assign top_seq = dut.u_reorder.top_q;
+
+  // In-order stage model. Outside the tag-failure phase it passes every flit on at once with a
+  // constant pass, as a build without security does. In that phase it answers one cycle after
+  // each presentation, as the security stage does, with random stalls and tag failures.
+  bit         stage_registered = 1'b0;
+  int         fail_permille = 0;
+  int         stall_permille = 0;
+  logic       stage_check_q;
+  logic       stage_pass_q;
+  lmg_body_t  stage_body_q;
+  int         tag_fails = 0;
+  int         renaks = 0;
+  int         renak_cancels = 0;
+  bit         renak_due[int];
+
+  always @(negedge clk) begin
+    stage_ready = (stage_registered && (($urandom % 1000) < stall_permille)) ? 2'b00 : 2'b11;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_check_q <= 1'b0;
+      stage_pass_q  <= 1'b0;
+    end else if (link.reinit) begin
+      stage_check_q <= 1'b0;
+      stage_pass_q  <= 1'b0;
+    end else begin
+      stage_check_q <= stage_valid;
+      stage_pass_q  <= !(stage_valid && (($urandom % 1000) < fail_permille));
+      stage_body_q  <= stage_body;
+    end
+  end
+
+  assign verdict_pass = stage_registered ? stage_pass_q : 1'b1;
+  assign plain_valid  = stage_registered ? (stage_check_q && stage_pass_q) : stage_valid;
+  assign plain_body   = stage_registered ? stage_body_q : stage_body;
+
+  // Every failed flit is NAKed again, unless a copy of it arrives first
+  always @(posedge clk) begin
+    if (rst_n && !link.reinit) begin
+      if (dut.u_reorder.fail) begin
+        tag_fails++;
+        renak_due[int'(release_seq)] = 1'b1;
+      end
+      if (dut.u_reorder.renak_arriving) begin
+        renak_cancels++;
+        renak_due.delete(int'(release_seq));
+      end else if (dut.u_reorder.nak_cancel && renak_due.exists(int'(dut.u_reorder.nak_seq_q))) begin
+        renak_cancels++;
+        renak_due.delete(int'(dut.u_reorder.nak_seq_q));
+      end else if (adv.nak_valid && nak_taken && renak_due.exists(int'(adv.nak_seq))) begin
+        renaks++;
+        renak_due.delete(int'(adv.nak_seq));
+      end
+    end
+  end
 
   // Message store
   int msg_len[MaxMessages];
@@ -668,19 +741,14 @@ module tb_rx_order;
   int max_occupancy[NumVcs];
 
   always @(posedge clk) begin
-    logic [SeqBits-1:0] hole_offset;
     logic [SeqBits-1:0] top_offset;
     if (rst_n) begin
       cov_straight += int'(dut.u_reorder.straight);
       cov_store += int'(dut.u_reorder.store);
       cov_drain += int'(dut.u_reorder.drain);
-      // The hole pointer is registered, so it may trail release by one cycle
-      hole_offset = hole_seq - release_prev;
-      top_offset  = top_seq - release_prev;
-      if (!reinit_prev && ((hole_offset > top_offset) ||
-                           (top_offset > SeqBits'(WindowFlits + 1)))) begin
-        $fatal(1, "[%0d] pointers out of order: release %0d hole %0d top %0d", cycle, release_seq,
-               hole_seq, top_seq);
+      top_offset = top_seq - release_seq;
+      if (!reinit_prev && (top_offset > SeqBits'(WindowFlits))) begin
+        $fatal(1, "[%0d] pointers out of order: release %0d top %0d", cycle, release_seq, top_seq);
       end
       release_prev = release_seq;
       reinit_prev  = link.reinit;
@@ -791,6 +859,23 @@ module tb_rx_order;
     backpressure         = 1'b1;
     $display("[%0d] phase 1: link mode, errors and backpressure", cycle);
     run_phase(1, 3000);
+
+    // Tag failures at the in-order point, with a registered stage that stalls
+    stage_registered = 1'b1;
+    fail_permille    = 30;
+    stall_permille   = 100;
+    $display("[%0d] phase 1b: tag failures at the in-order point", cycle);
+    run_phase(1, 3000);
+    fail_permille    = 0;
+    stall_permille   = 0;
+    repeat (4) @(posedge clk);
+    stage_registered = 1'b0;
+    if (tag_fails < 20) $fatal(1, "only %0d tag failures at the in-order point", tag_fails);
+    if (renak_due.size() != 0 || renaks + renak_cancels != tag_fails)
+      $fatal(1, "%0d tag failures, %0d NAKed again, %0d replaced by an arriving copy, %0d open",
+             tag_fails, renaks, renak_cancels, renak_due.size());
+    $display("[%0d] %0d tag failures: %0d NAKed again, %0d replaced by an arriving copy", cycle,
+             tag_fails, renaks, renak_cancels);
 
     // Engine mode, VC 2 on red_granules
     engine           = 1'b1;
