@@ -7,7 +7,10 @@ module lmg_formal_rx_reorder
   input logic         rst_n,
   input lmg_rx_flit_t rx_flit,
   input logic         reinit,
-  input logic         nak_taken
+  input logic         nak_taken,
+  input logic [1:0]   stage_ready,
+  input logic         verdict_pass,
+  input logic [WindowBits-1:0] peek_seq
 );
 
   lmg_flit_t          flit;
@@ -17,6 +20,8 @@ module lmg_formal_rx_reorder
   logic               first_q = 1'b1;
   logic               valid_q;
   logic [SeqBits-1:0] delivered_q;
+  logic               check_q;
+  logic               pass;
 
   assign flit = lmg_flit_t'(rx_flit.data);
 
@@ -26,13 +31,19 @@ module lmg_formal_rx_reorder
     .rx_flit      (rx_flit),
     .reinit       (reinit),
     .nak_taken    (nak_taken),
+    .stage_ready  (stage_ready),
     .out_valid    (out_valid),
     .out_body     (out_body),
+    .verdict_pass (verdict_pass),
+    .peek_seq     (peek_seq),
+    .peek_held    (),
+    .peek_slot    (),
+    .next_valid   (),
+    .next_slot    (),
+    .held_slots   (),
     .nak_valid    (),
     .nak_seq      (),
     .release_seq  (release_seq),
-    .top_seq      (),
-    .hole_seq     (),
     .flit_received(),
     .duplicate    (),
     .out_of_window(),
@@ -56,31 +67,46 @@ module lmg_formal_rx_reorder
   // Slot 0 of every flit carries its sequence, with the mark bit clear
   assume property (@(posedge clk) flit.slots_low[0][SeqBits:0] == {1'b0, flit.header.seq});
 
-  // Count deliveries since reset or re-initialization
+  // The verdict is a free input, sampled one cycle after each presentation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q <= 1'b0;
+    end else if (reinit) begin
+      check_q <= 1'b0;
+    end else begin
+      check_q <= out_valid;
+    end
+  end
+
+  assign pass = check_q && verdict_pass;
+
+  // Count passing deliveries since reset or re-initialization
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       delivered_q <= '0;
     end else if (reinit) begin
       delivered_q <= '0;
-    end else if (out_valid) begin
+    end else if (pass) begin
       delivered_q <= delivered_q + 1'b1;
     end
   end
 
-  // Delivery n carries sequence n, unless it was read from an untracked RAM word
+  // Presentation n, counting passes only, carries sequence n, unless it was read from an
+  // untracked RAM word
   assert property (@(posedge clk)
     !out_valid || out_body.slots[0][SeqBits] || (out_body.slots[0][SeqBits-1:0] == delivered_q));
 
-  // The ACK point counts every delivery, the one on out_valid included
-  assert property (@(posedge clk) !rst_n || (release_seq == delivered_q + SeqBits'(out_valid)));
+  // Release moves only on a pass: the ACK point counts the passing deliveries
+  assert property (@(posedge clk) !rst_n || (release_seq == delivered_q));
 
-  // A held flit at release drains within three cycles
+  // A held flit at read drains within three cycles while the stage is ready for it
   logic [1:0] blocked_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blocked_q <= '0;
-    end else if (u_dut.release_held && !u_dut.drain && !reinit) begin
+    end else if (u_dut.read_held && stage_ready[u_dut.read_slot] && !u_dut.fail && !u_dut.drain
+                 && !reinit) begin
       blocked_q <= blocked_q + 1'b1;
     end else begin
       blocked_q <= '0;
@@ -88,31 +114,42 @@ module lmg_formal_rx_reorder
   end
 
   assert property (@(posedge clk)
-    !rst_n || !u_dut.release_held || reinit || u_dut.drain || (blocked_q < 2'd2));
+    !rst_n || !u_dut.read_held || !stage_ready[u_dut.read_slot] || u_dut.fail || reinit
+    || u_dut.drain || (blocked_q < 2'd2));
 
   // Strengthen the induction with the state behind each delivery
   logic [WindowBits-1:0] tracked_addr;
   logic [   SeqBits:0]   tracked_word;
   logic [   SeqBits-1:0] tracked_offset;
-  logic [   SeqBits:0]   last_released;
 
   assign tracked_addr   = u_dut.u_reorder_ram.tracked_addr_q;
   assign tracked_word   = u_dut.u_reorder_ram.tracked_word_q[SeqBits:0];
   assign tracked_offset = tracked_word[SeqBits-1:0] - release_seq;
-  assign last_released  = {1'b0, release_seq - 1'b1};
 
   assert property (@(posedge clk)
     !(u_dut.present_q && u_dut.straight_q) ||
-    (u_dut.straight_body_q.slots[0][SeqBits:0] == last_released));
+    (u_dut.straight_body_q.slots[0][SeqBits:0] == {1'b0, release_seq}));
 
   assert property (@(posedge clk)
     !(u_dut.present_q && !u_dut.straight_q) || u_dut.ram_rdata.slots[0][SeqBits] ||
-    (u_dut.ram_rdata.slots[0][SeqBits:0] == last_released));
+    (u_dut.ram_rdata.slots[0][SeqBits:0] == {1'b0, release_seq}));
 
   assert property (@(posedge clk)
     !u_dut.held_q[tracked_addr] ||
     (!tracked_word[SeqBits] && (tracked_word[WindowBits-1:0] == tracked_addr) &&
      (tracked_offset < SeqBits'(WindowFlits))));
+
+  // Read runs one ahead of release exactly while a presented flit waits for its verdict, and the
+  // slot of that flit is empty
+  assert property (@(posedge clk)
+    !rst_n || (u_dut.read_q == release_seq + SeqBits'(u_dut.present_q || u_dut.check_q)));
+
+  assert property (@(posedge clk) !rst_n || !(u_dut.present_q && u_dut.check_q));
+
+  assert property (@(posedge clk) !rst_n || (check_q == u_dut.check_q));
+
+  assert property (@(posedge clk)
+    !rst_n || !(u_dut.present_q || u_dut.check_q) || !u_dut.held_q[release_seq[WindowBits-1:0]]);
 
 endmodule
 

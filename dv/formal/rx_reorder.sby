@@ -1,4 +1,5 @@
-# Receive reorder unit, in-order delivery with no gap and no repeat
+# Receive reorder unit, in-order delivery with no gap and no repeat, and release only on a passing
+# verdict, which is a free input
 
 # Unbounded proof by k-induction. The depth only sets the base case, which reaches a drain from
 # the reorder RAM (store, store, drain, presentation) with a few cycles to spare.
