@@ -565,7 +565,7 @@ direction ``d`` (0 transmit, 1 receive) and slot ``s``.
      - ``LOAD``
      - RW
      - Write 1 to bit 0 to expand the staged key and salt. Read: bit 0 valid, bit 1 load
-       pending or running
+       pending or running. A write of 1 to a slot in use is refused (see Key loading)
 
 Every other offset answers with an error. A re-initialization clears the staged key words and
 salts as well as the slots.
@@ -597,17 +597,76 @@ are big-endian.
 The transmitter restarts ``E`` at 0 after every re-initialization. The receiver rebuilds ``E`` from
 the 10-bit sequence, its release pointer and its own count of release wraps. A sequence less
 than 512 ahead of the release pointer belongs to the current or the next wrap, and one behind it
-to the current or the previous wrap. Null flits are not sealed. A flit that fails its tag, or
-that names a receive slot that is not valid, is dropped like a CRC failure and counted in
-``TAG_ERRORS`` and the port's ``tag_error`` counter, and the link replays it.
+to the current or the previous wrap. Null flits are not sealed.
 
-Load keys after the link first goes active, because the re-initialization that brings a
-fresh link up clears every key slot. To load a key, write the eight key words and the salt of
-the slot, then write 1 to its ``LOAD`` register. The slot reads as not valid until expansion ends, about 60 cycles later. Load the
-receive keys before the peer sends under them. You may rewrite a transmit slot only while it
-is not selected and ``STATUS`` shows it free. A re-initialization of the link, sent or
-received, clears every slot of the port in both directions, and the port then sends only null
-flits until software has loaded a new transmit key. Keys also reset with the core.
+Receive order of checks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The receiver keeps ciphertext in its reorder buffer and authenticates each data flit at the
+in-order point, just before its granules are unpacked, in sequence order. The rules are:
+
+* Keystream is generated in release order ahead of need. A flit waits for keystream only after
+  a key-slot change (the first flit under the other slot, or a key load) or a
+  re-initialization. Nothing is queued before the reorder buffer.
+* The release pointer, and so the ACK, moves past a flit only after its tag has passed.
+* A flit that fails its tag at the in-order point is discarded. Its reorder slot stays empty,
+  so it becomes the hole at release, and the receiver NAKs its sequence again (once per
+  failure, unless a copy of it arrives first). It is counted in ``TAG_ERRORS`` and in the
+  port's ``tag_error`` counter and sets ``IRQ_STATUS`` bit 0. No granule of a failing flit
+  reaches a receive buffer or the reduction engine.
+* A data flit that names a receive slot that is not valid is dropped on arrival like a CRC
+  failure and counted in the same way. The link replays it.
+
+The ACK/NAK and credit fields of the header act when the flit passes its CRC check, before
+authentication, to keep their latency low. GCM protects only the slots, the descriptors, the
+key-slot bit and the sequence. An attacker who can forge a CRC-good flit can therefore move the
+ACK, NAK and credit state of the link. Such a forgery can lose or stall traffic, but it cannot
+deliver forged data.
+
+Key loading
+~~~~~~~~~~~
+
+Each direction has two key slots, and the key-slot bit of every data flit header names its
+slot, so keys rotate without a pause: load the unused slot, then switch ``CTRL`` bit 0. A
+replayed flit keeps its original ciphertext, key slot and ``E``. A ``LOAD`` write of 1 is
+refused with PSLVERR, and has no effect, while a flit may still need the slot:
+
+* transmit slot ``s``: while ``s`` is selected in ``CTRL`` and valid, or while ``STATUS`` shows
+  it not free. A slot is free when no data flit was sent under it since the last
+  re-initialization, when the peer's cumulative ACK has passed the last sequence sent under it,
+  or when 256 later flits have been sent.
+* receive slot ``s``: while a data flit under ``s`` is on its way from the CRC check to the
+  reorder buffer, held in the reorder buffer, under its tag check, or is the last flit released
+  since the re-initialization.
+
+So no flit is ever left without its key. Load keys after the link first goes active, because
+the re-initialization that brings a fresh link up clears every key slot. To load a key, write
+the eight key words and the salt of the slot, then write 1 to its ``LOAD`` register. The slot
+reads as not valid until expansion ends, about 60 cycles later. Load the receive keys before
+the peer sends under them. A re-initialization of the link, sent or received, clears every slot
+of the port in both directions, and the port then sends only null flits until software has
+loaded a new transmit key. Keys also reset with the core.
+
+IV uniqueness
+~~~~~~~~~~~~~
+
+No (key, IV) pair is used twice to seal different data. The IV is the salt and ``E``, and the
+argument runs as follows.
+
+* Under one loaded key, the transmitter gives every new data flit the next ``E``, which counts
+  every flit since the re-initialization and is 64 bits wide, so it never wraps.
+* A replay, selective or go-back-N, and the resend after a retrain send the ciphertext, key
+  slot and ``E`` kept in the replay buffer. The same IV then carries the same bytes, which
+  reveals nothing new.
+* A retrain keeps the keys, ``E`` and all sequence state, so no ``E`` is given twice.
+* A re-initialization restarts ``E`` at 0 but clears every key slot in both directions, and
+  no data flit is sent until software loads a new key. Software must load a key that it has not
+  used before, as with any GCM key.
+* A transmit slot can be reloaded only when it is not selected and every flit sent under it
+  has been acknowledged, so no flit under the old key is sent again after the load. The new key
+  must be fresh, as with any GCM key.
+* On receive, keystream is only ever used to decrypt. A flit never meets keystream of another
+  key, because a receive slot cannot be reloaded while a flit under it is in the receive path.
 
 Where requests meet
 -------------------

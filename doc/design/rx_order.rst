@@ -2,8 +2,12 @@ Receive ordering
 ================
 
 The receive ordering unit (``lmg_rx_order``, one per port) takes every flit that passed the
-receive CRC check, puts the data flits back into sequence order, unpacks their granules into
-one receive buffer per VC and delivers whole messages on ``m_axis``. It also produces the
+receive CRC check, puts the data flits back into sequence order, passes each one through the
+in-order stage, unpacks their granules into one receive buffer per VC and delivers whole
+messages on ``m_axis``. In the security build the in-order stage is the decryption and tag
+check of ``lmg_sec``. In the other builds ``lmg_port`` ties it off: it is always ready, passes
+every flit in the same cycle and returns a constant pass, so behaviour and latency are those of
+a unit without the stage. It also produces the
 cumulative ACK, the NAKs and the credit limits that the local transmitter places in its
 headers. The unit is split into four blocks that form one pipeline.
 
@@ -71,10 +75,38 @@ of 32 and a power of two).
      - out
      - ``lmg_granule_t [6:0]``
      - Engine-mode VC 2 granules, in slot order, a valid bit each
-   * - ``release_seq``, ``top_seq``, ``hole_seq``
+   * - ``release_seq``
      - out
      - ``logic [9:0]``
-     - Sequence pointers for the keystream look-ahead
+     - Release pointer, the ACK point
+   * - ``stage_ready``
+     - in
+     - ``logic [1:0]``
+     - Bit k: the in-order stage can take a flit under key slot k
+   * - ``stage_valid``, ``stage_body``
+     - out
+     - ``logic``, ``lmg_body_t``
+     - Flit presented to the in-order stage, in release order
+   * - ``verdict_pass``
+     - in
+     - ``logic``
+     - Verdict of the flit presented in the cycle before
+   * - ``plain_valid``, ``plain_body``
+     - in
+     - ``logic``, ``lmg_body_t``
+     - Flit from the in-order stage to the unpacker
+   * - ``peek_seq``, ``peek_held``, ``peek_slot``
+     - in, out, out
+     - ``logic [7:0]``, ``logic``, ``logic``
+     - Whether the reorder RAM holds the flit at a slot, and its key slot
+   * - ``next_valid``, ``next_slot``
+     - out
+     - ``logic``
+     - Key slot of the flit at the read pointer, held or arriving
+   * - ``held_slots``
+     - out
+     - ``logic [1:0]``
+     - Bit k: the reorder RAM holds a flit under key slot k
    * - ``flit_received``, ``duplicate``, ``out_of_window``, ``nak_sent``, ``lost_message``
      - out
      - ``logic``
@@ -83,9 +115,10 @@ of 32 and a power of two).
 Sequence check
 --------------
 
-The reorder block keeps three pointers modulo 1024. ``release`` is the next sequence to hand
-to the unpacker and is sent back as the cumulative ACK. ``top`` is one past the highest
-sequence seen. The NAK frontier lies between them and marks how far the gap has been NAKed.
+The reorder block keeps four pointers modulo 1024. ``read`` is the next sequence to present to
+the in-order stage. ``release`` is the next sequence whose verdict is still to come, and it is
+sent back as the cumulative ACK. ``read`` runs one ahead of ``release`` only while a presented
+flit waits for its verdict. ``top`` is one past the highest sequence seen. The NAK frontier lies between them and marks how far the gap has been NAKed.
 A bit map of 256 entries says which reorder RAM slots hold a flit. Only flits with ``valid``
 and ``good`` set are looked at. The table gives the action for a data flit with sequence s,
 where the offset is ``s - release`` modulo 1024.
@@ -96,9 +129,13 @@ where the offset is ``s - release`` modulo 1024.
    * - Offset
      - Slot
      - Action
-   * - 0
+   * - 0 while a flit is under check
+     - any
+     - Discarded, ``duplicate`` (it is the flit under check)
+   * - ``read - release``
      - empty, no flit held
-     - Passed straight to the unpacker, ``release`` advances
+     - Presented straight to the in-order stage if it is ready for the flit's key slot,
+       ``read`` advances
    * - 0 to 255
      - empty
      - Written to the reorder RAM at s modulo 256, ``top`` moves to s + 1 if s is at or past it
@@ -119,24 +156,33 @@ A null flit with sequence n moves ``top`` to n when n lies past ``top`` and no m
 past ``release``. Nothing else is stored for it. ``flit_received`` pulses for every good data
 flit, duplicates included.
 
-A flit at ``release`` goes straight only while the reorder RAM holds nothing, and only if the
-unpacker did not take a flit in the cycle before, because the unpacker needs two cycles per
-flit. Otherwise it is written to the reorder RAM and drained from there. The drain reads the slot at ``release`` whenever it
-is held, the RAM is not being written and the unpacker is free, so the RAM is written and read
-at most once per flit slot. A backlog therefore drains in the slots without arriving data.
+A flit at ``read`` goes straight only while the reorder RAM holds nothing, the in-order
+stage is ready for its key slot, the unpacker did not take a flit in the cycle before (it needs
+two cycles per flit) and no verdict fails in this cycle. Otherwise it is written to the reorder
+RAM and drained from there. The drain reads the slot at ``read`` whenever it is held, the RAM
+is not being written, the in-order stage is ready for the held flit's key slot (kept in a bit
+map beside the held map) and the same two conditions hold, so the RAM is written and read at
+most once per flit slot. A backlog therefore drains in the slots without arriving data.
 
-The frontier steps over held slots at one sequence per cycle. At a slot that is not held it
+The verdict of each presented flit comes one cycle after the presentation. A pass moves
+``release`` to ``read``. A fail moves ``read`` back to ``release`` and leaves the slot empty,
+because the drain already cleared it, so the failed sequence is the hole at ``release``. The
+failed sequence is then NAKed again, ahead of the frontier walk, unless a copy of it arrives
+first. The frontier itself does not move back, so no hole it has passed is NAKed a second
+time.
+
+The frontier steps over held slots at one sequence per cycle and never falls behind ``read``. At a slot that is not held it
 loads that sequence into the offered NAK (``adv.nak_valid``, ``adv.nak_seq``) and steps on.
 The offered NAK stays unchanged until ``nak_taken``, with one exception: a good data flit with
 the offered sequence withdraws the offer in the cycle it arrives. ``adv.nak_valid`` is
 therefore combinational on ``rx_flit``, so a header built in the arrival cycle already carries
-an ACK, and a flit that arrives before its NAK has left is never NAKed. The frontier never
-falls behind ``release``. Every hole is NAKed at most once, and a hole whose NAK or replay is
-lost is left to the sender's replay timer.
+an ACK, and a flit that arrives before its NAK has left is never NAKed. Every hole is NAKed at
+most once by the frontier, a failed flit once more per failure, and a hole whose NAK or replay
+is lost is left to the sender's replay timer.
 
-``hole_seq`` is the oldest slot between ``release`` and ``top`` that is not held, or
-``release`` when there is none. It is registered, so it trails the other pointers by one
-cycle.
+The block also counts the held flits of each key slot (``held_slots``) and answers ``peek``
+with the held bit and key slot of any RAM slot, for the keystream prediction and the key-load
+rule of the security unit.
 
 Unpacking
 ---------
@@ -226,15 +272,21 @@ in the following cycles, with TREADY high and no other message waiting.
 The four register stages are the straight-flit register, the unpacker output, the combining
 row and the ``m_axis`` output register. A flit that must wait in the reorder RAM adds one
 cycle. Two messages that complete together are delivered one after the other, so the second
-can take one more cycle.
+can take one more cycle. In the security build the in-order stage registers the verdict and the
+plaintext, which adds one cycle to every figure.
 
 Assertions
 ----------
 
 Each module ends with concurrent assertions. They check that flits arrive at most every other
-cycle, the order ``release`` <= frontier <= ``top`` <= ``release`` + 256, that a stored flit
-lies in the window, one reorder RAM access and one unpacker presentation at a time, and that
-the offered NAK is stable until taken or withdrawn and never names a held slot. The buffers check that the buffer never holds more than
+cycle, the order ``release`` <= frontier <= ``top`` <= ``release`` + 256 and ``release`` <=
+``read`` <= ``release`` + 1 (the latter only with a flit under check), that ``release`` moves
+only on a pass and no flit is presented in a failing verdict cycle, that presentation n after
+a re-initialization, counting passes only, is sequence n, that a stored flit lies in the
+window, that the held counts per key slot match the held map, one reorder RAM access and one
+presentation at a time, a drain within three cycles of a held flit at ``read`` while the stage
+is ready for it, and that the offered NAK is stable until taken or withdrawn and never names a
+held slot. The buffers check that the buffer never holds more than
 ``BufferGranules`` granules and is never written past the credit, that a message starts only
 when complete, one row write per cycle, and that a cut granule is still in a combining row.
 The delivery block checks AXI4-Stream stability until TREADY, a start only on a ready VC, and
@@ -244,7 +296,8 @@ Verification
 ------------
 
 The testbench ``dv/unit/rx_order/tb_rx_order.sv`` contains a sender model written from the
-link rules. It packs random messages of 1 to 32 granules on all four VCs into flits, honours
+link rules. Its in-order stage model passes flits through as a build without security does,
+except in phase 1b. It packs random messages of 1 to 32 granules on all four VCs into flits, honours
 the advertised credits (a message starts only with 32 granules of credit), keeps at most 256
 flits unacknowledged, answers each NAK with a replay and goes back to the ACK point when its
 replay timer runs out. Headers travel back with a delay of 24 cycles, one credit VC per header.
@@ -262,6 +315,10 @@ position, every message exactly once and in order per VC, and cut messages with 
      - Latency, two messages per flit, no errors and no backpressure
    * - 1
      - Link mode with errors, duplicates, out-of-window flits, cut messages and backpressure
+   * - 1b
+     - As phase 1, with an in-order stage model that answers one cycle after each
+       presentation, stalls 10% of cycles and fails 3% of flits. Every failure must be NAKed
+       again or replaced by an arriving copy, and at least 20 failures must occur
    * - 2
      - Engine mode, VC 2 checked on ``red_granules``
    * - 3

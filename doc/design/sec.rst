@@ -3,7 +3,9 @@ Security unit
 
 ``lmg_sec`` adds AES-256-GCM to one port in the security build. On transmit it sits between
 ``lmg_tx_pack`` and ``lmg_replay``, so the replay RAM keeps ciphertext and a replayed flit
-reuses no counter. On receive it sits between the CRC check and ``lmg_rx_order``. Only data
+reuses no counter. On receive it has two parts: GHASH beside the CRC check, and decryption with
+the tag check at the in-order output of ``lmg_rx_order``, between the reorder RAM and the
+unpacker. The reorder RAM therefore keeps ciphertext, as the replay RAM does. Only data
 flits are encrypted. Header ACK, NAK, credit and resync fields change on replay, so they stay
 outside the tag and are protected by the CRC alone. The AES rounds follow the iterative
 one-round AES of *Cryptographic Implementations for FPGA* (section on AES), unrolled here into
@@ -13,7 +15,9 @@ document (section on GF(2^m) arithmetic).
 Each direction has eight 14-stage AES-256 pipelines (16 blocks per flit slot) and eight
 GF(2^128) multipliers. A flit needs 14 blocks, E(J0) and 13 counter blocks, and 16 GHASH blocks.
 Keystream depends only on the key, the salt and the extended sequence, so it is generated ahead
-and the data path adds one XOR.
+and the data path adds one XOR. On receive it is generated strictly in release order, so no
+flit waits for keystream except after a key-slot change or a re-initialization, and nothing is
+queued.
 
 Files
 -----
@@ -37,8 +41,12 @@ Files
      - One unrolled pipeline, one round, one S-box
    * - ``rtl/lmg_sec_ghash.sv``, ``rtl/lmg_sec_ghash_mul.sv``
      - Two-pass GHASH of one flit, two-stage multiplier
-   * - ``rtl/lmg_sec_tx.sv``, ``rtl/lmg_sec_rx.sv``
-     - Transmit and receive paths
+   * - ``rtl/lmg_sec_tx.sv``
+     - Transmit path
+   * - ``rtl/lmg_sec_rx_hash.sv``
+     - Receive GHASH beside the CRC check, folded into the tag slot
+   * - ``rtl/lmg_sec_rx.sv``
+     - In-order stage: keystream in release order, tag check, decryption
 
 ``lmg_sec_pkg.sv`` must be listed in ``rtl/lmg_sec.f`` after ``lmg_pkg.sv``, followed by the
 other ``lmg_sec_*`` files.
@@ -69,18 +77,51 @@ Ports
      - out, in
      - ``lmg_tx_flit_t``, ``logic``
      - Ciphertext data flit with tag and key slot, to ``lmg_replay``
+   * - ``rx_half``
+     - in
+     - ``lmg_half_t``
+     - FEC-corrected half flits, as the CRC check takes them
    * - ``rx_in``
      - in
      - ``lmg_rx_flit_t``
-     - Whole flit from the CRC check, at most one every other cycle
+     - Whole flit from the CRC check, three cycles after its second half
    * - ``rx_out``
      - out
      - ``lmg_rx_flit_t``
-     - Decrypted flit to ``lmg_rx_order``, ``good`` cleared on a tag failure
-   * - ``release_seq``, ``top_seq``, ``hole_seq``
+     - Flit to ``lmg_rx_order`` with slot 13 replaced by the tag XOR S, ``good`` cleared for a
+       data flit under a key slot that is not valid
+   * - ``stage_valid``, ``stage_body``
+     - in
+     - ``logic``, ``lmg_body_t``
+     - Ciphertext flit presented by the reorder unit in release order
+   * - ``stage_ready``
+     - out
+     - ``logic [1:0]``
+     - Bit k: keystream for the next sequence under key slot k is ready
+   * - ``verdict_pass``
+     - out
+     - ``logic``
+     - Tag result of the flit presented in the cycle before
+   * - ``plain_valid``, ``plain_body``
+     - out
+     - ``logic``, ``lmg_body_t``
+     - Decrypted flit to the unpacker, only after a pass
+   * - ``next_valid``, ``next_slot``
+     - in
+     - ``logic``
+     - Key slot of the flit at the reorder read pointer, when known
+   * - ``peek_seq``, ``peek_held``, ``peek_slot``
+     - out, in, in
+     - ``logic [7:0]``, ``logic``, ``logic``
+     - Key slot of a held flit, for the keystream prediction
+   * - ``held_slots``
+     - in
+     - ``logic [1:0]``
+     - Bit k: the reorder RAM holds a flit under key slot k
+   * - ``release_seq``
      - in
      - ``logic [9:0]``
-     - Reorder pointers for the extended sequence and the hole look-ahead
+     - Reorder release pointer, checked against the extended release by an assertion
    * - ``reg_req``, ``reg_rsp``
      - in, out
      - ``lmg_reg_req_t``, ``lmg_reg_rsp_t``
@@ -92,7 +133,8 @@ Ports
    * - ``tag_error``
      - out
      - ``logic``
-     - Pulse per data flit dropped for a bad tag or an invalid key slot
+     - Pulse per data flit dropped for a bad tag or an invalid key slot; two events in one
+       cycle give two pulses
 
 Transmit
 --------
@@ -117,30 +159,65 @@ flits are sent until software has loaded a new transmit key.
 Receive
 -------
 
-The receiver rebuilds the extended sequence of every arriving flit from its 10-bit sequence,
-``release_seq`` and its own count of release wraps. A sequence less than 512 ahead of release
-belongs to the current or next wrap, and one behind release to the current or previous wrap.
-Good flits enter a 16-entry queue in arrival order. Flits that failed the CRC are not queued,
-because the reorder unit ignores them. The head flit starts when its keystream is found in one
-of three places:
+GHASH runs on arrival, beside the CRC check. ``lmg_sec_rx_hash`` takes the FEC-corrected half
+flits that ``lmg_crc`` checks. The first half gives the first hash pass (the second AAD block
+and ciphertext slots 0 to 6) and the second half the second pass (the first AAD block, slots 7
+to 12 and the length block). The extended sequence for the AAD is rebuilt from the 10-bit
+sequence and the extended release point (see below). The hash S is ready one cycle after the
+second half, and the CRC check hands over the flit two cycles later. The unit then replaces slot
+13 with the tag XOR S, so the reorder RAM keeps its width and the in-order check reduces to
+slot 13 = E(K, J0). A data flit under a key slot that was not valid at its first half or is not
+valid when it leaves is dropped there (``good`` cleared) and counted as a tag error.
 
-* the look-ahead queue, which runs up to ten flits ahead of the highest sequence seen under the
-  slot of the last data flit,
-* the hole stream, generated for ``hole_seq`` while ``top_seq`` differs from ``release_seq``,
-* the demand stream, requested for the head flit when neither of the others can serve it.
+The in-order stage, ``lmg_sec_rx``, keeps the extended release point ``E(release)`` (64 bits),
+which steps with every pass, and generates keystream (E(J0) and 13 counter blocks) for
+``E(release)``, ``E(release) + 1`` and on, in that order and up to 12 flits ahead. Finished
+streams are parked in a two-entry queue. When the queue is full the whole AES array stalls,
+so the pipeline stages themselves hold the look-ahead. Each request carries the key slot that
+its flit is expected to use: the slot of the held flit at that sequence when the reorder RAM
+holds one (``peek``), otherwise the slot of the latest good data flit to arrive. When the flit
+at the read pointer names another slot than the head stream, the stage flushes the queue and
+the pipelines and restarts at the release point under the right slot. This costs about one
+AES pipeline latency, once per rotation. A load of a receive key, which is allowed only for a
+slot that no flit uses (see Keys), and a re-initialization flush in the same way.
 
-A flit that starts goes through the same two hash passes as on transmit, and the computed tag
-is compared with slot 13 in the third cycle. ``rx_out`` is registered, so an in-order flit
-whose keystream is ready leaves four cycles after it arrives on ``rx_in``. A null flit and a
-flit that failed the CRC pass unchanged. A data flit whose key slot is not valid is dropped like
-a tag failure. A null flit at the head of the queue is dropped when another flit waits behind
-it, because the flit behind moves the reorder pointers as far. This lets a backlog shrink.
+``stage_ready`` bit k is set when the stream for the next sequence under slot k is ready. The
+reorder unit presents a flit only then. In the presentation cycle the stage compares slot 13
+with E(J0) and XORs the 13 data slots with the keystream, and in the next cycle it returns the
+verdict and, after a pass only, the plaintext to the unpacker. The head stream is dropped only
+on a pass, so after a failure it is still there for the replay of the same sequence. A failure
+pulses ``tag_error`` and nothing of the flit reaches the unpacker.
 
-Note that flits leave at most one every two cycles, which is also the highest arrival rate.
-A flit that waits for a demand stream (about 18 cycles) leaves the flits behind it queued, and
-that backlog shrinks only in flit slots without a good data flit. The first flit under a newly
-used key slot and a replay that is not the oldest hole both wait this way. The queue holds 16
-flits and an assertion flags an overflow.
+.. list-table::
+   :header-rows: 1
+
+   * - Choice
+     - Reason
+   * - GHASH at arrival, folded into slot 13
+     - No RAM area for S, no added arrival latency (the hash is ready before the CRC result),
+       and the in-order check is one 128-bit compare, so the in-order rate is limited only by
+       keystream
+   * - Verdict one cycle after the presentation
+     - The compare and the XOR fit in the cycle after the RAM read. The unpacker needs two
+       cycles per flit, so the next presentation never comes before the verdict and at most
+       one flit is under check
+   * - Keystream in release order only
+     - Flits reach the stage in sequence order, so one ordered look-ahead serves every flit,
+       replays included. Decrypting on arrival would need keystream for any sequence in the
+       256-flit window and a queue for the flits that wait for it
+   * - A failed flit is NAKed again directly, not by moving the NAK frontier back
+     - Moving the frontier back would NAK every hole between release and the frontier a second
+       time, against the rule that each hole is NAKed once
+
+The keystream generator issues one flit of counter blocks per two cycles (eight blocks, then
+six), so the in-order stage can take one flit every two cycles. This equals the unpacker's rate
+and the highest arrival rate. Packing the two idle lanes of the second cycle with the next flit
+would give 8/7 of that rate, which a faster reorder drain would need. That packing is not
+built.
+
+The straight path (a flit at release that meets an empty reorder RAM) now passes the reorder
+unit and the in-order stage in two cycles after the CRC check, and an in-order flit reaches the
+unpacker six cycles after its first half in the unit testbench.
 
 Keys
 ----
@@ -157,37 +234,48 @@ staged key words and salts, the look-ahead and the extended sequences. Keys also
 core. Load the receive keys before the peer starts to send under them, since a data flit under
 an invalid slot is dropped and counted as a tag error.
 
-You may rewrite a transmit slot only while it is not selected and ``STATUS`` shows it free. A
-slot is free when no data flit has been sent under it since the last re-initialization, when a
-cumulative ACK from the peer (an ACK header on a CRC-good received flit) has passed the last
-sequence sent under it, or when 256 later flits have been sent, which the replay window allows
-only after that sequence has been acknowledged.
+A ``LOAD`` of a slot that a flit may still need is refused with PSLVERR and has no effect. A
+transmit slot is refused while it is selected with a valid key, or while ``STATUS`` shows it
+not free. A slot is free when no data flit has been sent under it since the last
+re-initialization, when a cumulative ACK from the peer (an ACK header on a CRC-good received
+flit) has passed the last sequence sent under it, or when 256 later flits have been sent, which
+the replay window allows only after that sequence has been acknowledged. A receive slot is
+refused while it is in use: a flit under it is between its first half and the reorder unit, is
+held in the reorder RAM (a count per slot in ``lmg_rx_reorder``), is presented or under check,
+or is the last flit released since the re-initialization. No search is needed for any of
+these. The last-released rule keeps the slot of the current traffic, and of every hole before a
+rotation point, loaded, because release stops at the first hole.
 
 Verification
 ------------
 
 The unit testbench ``tb_sec`` takes its expected ciphertexts and tags from the AESGCM class of
-the Python ``cryptography`` package (``gen.py``) and checks the design against them. It runs
-1,100 flits under slot 0 across the sequence wrap, 140 flits under slot 1 after a slot switch,
+the Python ``cryptography`` package (``gen.py``) and checks the design against them. It drives
+the receive side as the port does: half flits into the hash, the flit three cycles later as the
+CRC check output, through the real ``lmg_rx_reorder`` to the in-order stage. Every delivered
+flit must carry the package's plaintext of the next extended sequence. It runs 1,100 flits under
+slot 0 across the sequence wrap, 140 flits under slot 1 after a slot switch in both directions,
 and 20 flits under a new key after a re-initialization, on transmit (with random
 ``tx_out_ready``) and receive together. On receive it corrupts one ciphertext bit and one tag
-bit, loses two flits and delivers them later out of order, passes a null flit, and sends a data
-flit before a key is loaded. A small pointer model of the reorder unit drives ``release_seq``,
-``top_seq`` and ``hole_seq``.
+bit of flits that the reorder unit then presents, and checks that each fails at the in-order
+point, is NAKed again and is delivered once from its replay. It sends a null flit and a data
+flit before a key is loaded. It checks PSLVERR and no effect for five refused loads (a selected
+transmit slot, a transmit slot that is not free, and receive slots that hold the last flit
+released) and that a receive slot no longer in use loads again.
 
 .. list-table::
    :header-rows: 1
 
-   * - Measurement
+   * - Measurement (``make build/unit_sec/Vtb_sec``, run with its vectors)
      - Result
    * - Transmit, ``tx_in`` handshake to ``tx_out`` valid
      - 2 cycles
-   * - Receive, ``rx_in`` to ``rx_out``, keystream ready
-     - 4 cycles
-   * - Receive with a backlog after a slot switch or a demand stream
-     - up to 39 cycles in the testbench
+   * - Receive, first half to plaintext at the unpacker, in order at full rate
+     - 6 cycles (every flit of the 1,100 under slot 0)
+   * - Receive with holes, failures and the slot switch
+     - up to 480 cycles in the testbench, which waits for the NAK before it replays
    * - Flits checked
-     - 1,260 transmit, 1,264 receive, 3 tag errors
+     - 1,260 transmit, 1,260 receive, 3 tag errors, 5 refused loads
 
 The security register window and the IV, AAD and tag layout are part of the interface
 specification (section Security).
