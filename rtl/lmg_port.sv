@@ -304,6 +304,7 @@ module lmg_port
     .m_vc_ready   (m_vc_ready),
     .red_granules (red_granules),
     .release_seq  (release_seq),
+    .check_enable (Cfg.EnableSec),
     .stage_ready  (stage_ready),
     .stage_valid  (stage_valid),
     .stage_body   (stage_body),

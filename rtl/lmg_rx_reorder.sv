@@ -8,6 +8,7 @@ module lmg_rx_reorder
   input  lmg_rx_flit_t               rx_flit,
   input  logic                       reinit,
   input  logic                       nak_taken,
+  input  logic                       check_enable,
   input  logic         [        1:0] stage_ready,
   output logic                       out_valid,
   output lmg_body_t                  out_body,
@@ -107,9 +108,10 @@ module lmg_rx_reorder
     body.slots    = {flit.slots_high, flit.slots_low};
   end
 
-  // Verdict of the flit presented in the cycle before
-  assign pass  = check_q && verdict_pass;
-  assign fail  = check_q && !verdict_pass;
+  // Verdict of the flit presented in the cycle before. Without an in-order check every
+  // presentation passes at once, so read and release stay equal.
+  assign pass  = check_enable ? check_q && verdict_pass : straight || drain;
+  assign fail  = check_enable && check_q && !verdict_pass;
 
   // Classify against the window; the flit under check counts as received
   assign arrival         = rx_flit.valid && rx_flit.good && !reinit;
@@ -312,7 +314,8 @@ module lmg_rx_reorder
   else $error("lmg_rx_reorder: read pointer out of range");
 
   // Read runs ahead of release only while a presented flit waits for its verdict
-  assert property (@(posedge clk) disable iff (!rst_n) read_offset != '0 |-> present_q || check_q)
+  assert property (@(posedge clk) disable iff (!rst_n) read_offset != '0 |-> check_enable
+                   && (present_q || check_q))
   else $error("lmg_rx_reorder: read ahead of release without a flit under check");
 
   // Release moves only on a passing verdict
@@ -374,7 +377,7 @@ module lmg_rx_reorder
       check_delivered_q <= '0;
     end else if (reinit) begin
       check_delivered_q <= '0;
-    end else if (pass) begin
+    end else if (check_enable ? pass : out_valid) begin
       check_delivered_q <= check_delivered_q + 1'b1;
     end
   end
@@ -387,7 +390,8 @@ module lmg_rx_reorder
               check_delivered_q);
 
   a_release_counts_passes :
-  assert property (@(posedge clk) disable iff (!rst_n) release_q == check_delivered_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_q == check_delivered_q + SeqBits'(!check_enable && out_valid))
   else $error("lmg_rx_reorder: release does not match the passing deliveries");
 
   // A held flit at read drains within three cycles while the stage is ready for it

@@ -10,7 +10,8 @@ module lmg_formal_rx_reorder
   input logic         nak_taken,
   input logic [1:0]   stage_ready,
   input logic         verdict_pass,
-  input logic [WindowBits-1:0] peek_seq
+  input logic [WindowBits-1:0] peek_seq,
+  input logic         check_enable
 );
 
   lmg_flit_t          flit;
@@ -22,6 +23,7 @@ module lmg_formal_rx_reorder
   logic [SeqBits-1:0] delivered_q;
   logic               check_q;
   logic               pass;
+  logic               check_enable_q;
 
   assign flit = lmg_flit_t'(rx_flit.data);
 
@@ -31,6 +33,7 @@ module lmg_formal_rx_reorder
     .rx_flit      (rx_flit),
     .reinit       (reinit),
     .nak_taken    (nak_taken),
+    .check_enable (check_enable),
     .stage_ready  (stage_ready),
     .out_valid    (out_valid),
     .out_body     (out_body),
@@ -57,6 +60,13 @@ module lmg_formal_rx_reorder
 
   assume property (@(posedge clk) !first_q || !rst_n);
 
+  // With the in-order check or without it, fixed for the whole run
+  always_ff @(posedge clk) begin
+    check_enable_q <= check_enable;
+  end
+
+  assume property (@(posedge clk) first_q || (check_enable == check_enable_q));
+
   // Flits arrive at most every other cycle
   always_ff @(posedge clk) begin
     valid_q <= rx_flit.valid;
@@ -78,7 +88,7 @@ module lmg_formal_rx_reorder
     end
   end
 
-  assign pass = check_q && verdict_pass;
+  assign pass = check_enable ? check_q && verdict_pass : out_valid;
 
   // Count passing deliveries since reset or re-initialization
   always_ff @(posedge clk or negedge rst_n) begin
@@ -96,8 +106,10 @@ module lmg_formal_rx_reorder
   assert property (@(posedge clk)
     !out_valid || out_body.slots[0][SeqBits] || (out_body.slots[0][SeqBits-1:0] == delivered_q));
 
-  // Release moves only on a pass: the ACK point counts the passing deliveries
-  assert property (@(posedge clk) !rst_n || (release_seq == delivered_q));
+  // Release moves only on a pass: the ACK point counts the passing deliveries. Without the
+  // check a presentation passes as it is made.
+  assert property (@(posedge clk)
+    !rst_n || (release_seq == delivered_q + SeqBits'(!check_enable && out_valid)));
 
   // A held flit at read drains within three cycles while the stage is ready for it
   logic [1:0] blocked_q;
@@ -128,11 +140,11 @@ module lmg_formal_rx_reorder
 
   assert property (@(posedge clk)
     !(u_dut.present_q && u_dut.straight_q) ||
-    (u_dut.straight_body_q.slots[0][SeqBits:0] == {1'b0, release_seq}));
+    (u_dut.straight_body_q.slots[0][SeqBits:0] == {1'b0, delivered_q}));
 
   assert property (@(posedge clk)
     !(u_dut.present_q && !u_dut.straight_q) || u_dut.ram_rdata.slots[0][SeqBits] ||
-    (u_dut.ram_rdata.slots[0][SeqBits:0] == {1'b0, release_seq}));
+    (u_dut.ram_rdata.slots[0][SeqBits:0] == {1'b0, delivered_q}));
 
   assert property (@(posedge clk)
     !u_dut.held_q[tracked_addr] ||
@@ -142,14 +154,16 @@ module lmg_formal_rx_reorder
   // Read runs one ahead of release exactly while a presented flit waits for its verdict, and the
   // slot of that flit is empty
   assert property (@(posedge clk)
-    !rst_n || (u_dut.read_q == release_seq + SeqBits'(u_dut.present_q || u_dut.check_q)));
+    !rst_n || (u_dut.read_q == release_seq
+                               + SeqBits'(check_enable && (u_dut.present_q || u_dut.check_q))));
 
   assert property (@(posedge clk) !rst_n || !(u_dut.present_q && u_dut.check_q));
 
   assert property (@(posedge clk) !rst_n || (check_q == u_dut.check_q));
 
   assert property (@(posedge clk)
-    !rst_n || !(u_dut.present_q || u_dut.check_q) || !u_dut.held_q[release_seq[WindowBits-1:0]]);
+    !rst_n || !check_enable || !(u_dut.present_q || u_dut.check_q) ||
+    !u_dut.held_q[release_seq[WindowBits-1:0]]);
 
 endmodule
 
