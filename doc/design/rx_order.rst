@@ -6,8 +6,8 @@ receive CRC check, puts the data flits back into sequence order, passes each one
 in-order stage, unpacks their granules into one receive buffer per VC and delivers whole
 messages on ``m_axis``. In the security build the in-order stage is the decryption and tag
 check of ``lmg_sec``. In the other builds ``lmg_port`` ties it off: it is always ready, passes
-every flit in the same cycle and returns a constant pass, so behaviour and latency are those of
-a unit without the stage. It also produces the
+every flit in the same cycle, and ``check_enable`` is low, so ``release`` moves with ``read``
+and behaviour and latency are cycle for cycle those of a unit without the stage. It also produces the
 cumulative ACK, the NAKs and the credit limits that the local transmitter places in its
 headers. The unit is split into four blocks that form one pipeline.
 
@@ -79,6 +79,11 @@ of 32 and a power of two).
      - out
      - ``logic [9:0]``
      - Release pointer, the ACK point
+   * - ``check_enable``
+     - in
+     - ``logic``
+     - Tied high in the security build: verdicts come one cycle after each presentation.
+       Tied low otherwise: every presentation passes at once and ``read`` equals ``release``
    * - ``stage_ready``
      - in
      - ``logic [1:0]``
@@ -164,7 +169,8 @@ is not being written, the in-order stage is ready for the held flit's key slot (
 map beside the held map) and the same two conditions hold, so the RAM is written and read at
 most once per flit slot. A backlog therefore drains in the slots without arriving data.
 
-The verdict of each presented flit comes one cycle after the presentation. A pass moves
+In the security build the verdict of each presented flit comes one cycle after the
+presentation, so the ACK moves one cycle later than without security. A pass moves
 ``release`` to ``read``. A fail moves ``read`` back to ``release`` and leaves the slot empty,
 because the drain already cleared it, so the failed sequence is the hole at ``release``. The
 failed sequence is then NAKed again, ahead of the frontier walk, unless a copy of it arrives
