@@ -21,6 +21,7 @@ module lmg_sec_rx_hash
   localparam int unsigned CheckDepth = 3;
 
   typedef struct packed {
+    logic                   data;
     logic                   slot;
     logic                   slot_ok;
     logic [ExtSeqBits-1:0]  ext;
@@ -102,7 +103,7 @@ module lmg_sec_rx_hash
     end else begin
       if (in_half.valid) have_first_q <= !in_half.second;
       hash_valid_q <= finish;
-      track_q[0]   <= '{valid: finish, slot: first_q.slot};
+      track_q[0]   <= '{valid: finish && first_q.data, slot: first_q.slot};
       for (int d = 1; d < CheckDepth; d++) track_q[d] <= track_q[d-1];
     end
   end
@@ -110,6 +111,7 @@ module lmg_sec_rx_hash
   always_ff @(posedge clk) begin
     if (start) begin
       first_q <= '{
+        data: in_header.data,
         slot: in_header.key_slot,
         slot_ok: slot_valid[in_header.key_slot],
         ext: in_ext,
@@ -141,10 +143,10 @@ module lmg_sec_rx_hash
     end
   end
 
-  // Key slots of flits between the first half and the reorder unit
+  // Key slots of data flits between the first half and the reorder unit
   always_comb begin
     busy_slots = '0;
-    if (have_first_q) busy_slots[first_q.slot] = 1'b1;
+    if (have_first_q && first_q.data) busy_slots[first_q.slot] = 1'b1;
     for (int d = 0; d < CheckDepth; d++) begin
       if (track_q[d].valid) busy_slots[track_q[d].slot] = 1'b1;
     end
@@ -152,8 +154,8 @@ module lmg_sec_rx_hash
 
 `ifndef SYNTHESIS
   // The CRC check hands over a flit exactly three cycles after its second half
-  assert property (@(posedge clk) disable iff (!rst_n) flit_in.valid |-> track_q[CheckDepth-1].valid)
-  else $error("lmg_sec_rx_hash: CRC output without a hashed flit");
+  assert property (@(posedge clk) disable iff (!rst_n) out_data |-> track_q[CheckDepth-1].valid)
+  else $error("lmg_sec_rx_hash: CRC output without a hashed data flit");
   assert property (@(posedge clk) disable iff (!rst_n) out_data |-> out_header.key_slot == fold_slot_q)
   else $error("lmg_sec_rx_hash: hash of another flit folded in");
   assert property (@(posedge clk) disable iff (!rst_n) finish |=> !finish)

@@ -603,7 +603,12 @@ module tb_sec;
     tx_first_cycle = -1;
     tx_latency = -1;
     load_key(0, 2);
-    load_key(2, 2);
+
+    // Null flits under key slot 0 keep arriving; they must not hold off the receive load
+    fork
+      load_key(2, 2);
+      repeat (40) send_rx_null(SeqBits'(0));
+    join
     reg_write(AddrCtrl, 32'h0);
     fork
       begin
