@@ -51,10 +51,12 @@ Weaknesses found by reasoning or probes
 
 * The rank gate is proved at 1 and 32 contexts. At the shipped 256 contexts the proof did not
   finish in 5 minutes, so that size is checked only by the SVA in simulation.
-* The receive ordering proof shows order, no gap, no repeat and a three-cycle drain bound at
-  ``release``. That every flit in the window is delivered in the end also depends on the
-  peer's replay and is not proved. The RAM macro path (``LMG_ASAP7_MACROS``) is not in the
-  proof.
+* The receive ordering proof shows order, no gap, no repeat, release only on a passing
+  verdict (the verdict is a free input) and a three-cycle drain bound at ``read`` while the
+  in-order stage is ready. That every flit in the window is delivered in the end also depends
+  on the peer's replay and on the in-order stage becoming ready, and is not proved. The RAM
+  macro path (``LMG_ASAP7_MACROS``) is not in the proof. The in-order stage of the security
+  unit (keystream order, tag check) is checked by its assertions and the unit test only.
 * The credit proof takes the arbiter's rules as assumptions (a message starts only on
   ``start_ok``, stays on one VC and holds at most 32 granules). ``lmg_tx_arbiter`` itself is not
   in the proof.
