@@ -13,19 +13,8 @@ Missed targets and failing tests
   at full rate reaches 98.8%. A backlog in the reorder RAM after a replay hole drains only in
   slots without arriving data, so under full load it shrinks the 256-flit window. No attempt to
   change this has been made yet.
-* Security build: nine top-level tests that destroy flits (``replay_random``,
-  ``acknak_loss``, ``burst12``, ``burst40``, ``nak_latency``, ``retrain_mid_replay``,
-  ``goodput``, ``red_error_seeds``, ``red_throughput``) and ``retrain_credit_hold``, whose
-  retrain resends the unacknowledged flits of four ports, stop on the assertion for the receive
-  queue of the security unit. Flits that wait for keystream (a replay that is not the oldest
-  hole) queue there, and the 16-entry queue drains only in flit slots without a good data
-  flit, so it overflows under replays at full rate. The receive side needs keystream for more
-  than two sequences ahead, or a deeper queue in RAM.
 * Security build: in ``axis_rules`` a message cut by a start beat is never delivered, and the
   cycle watchdog ends the test. The default and link builds deliver it with the error bit.
-* Security build: receive latency is 19 to 25 cycles over 96 messages (target at most 22),
-  and transmit latency 12 to 13 cycles (target at most 14), measured by ``make test``
-  (``latency`` in the security build).
 
 Features not built yet
 ----------------------

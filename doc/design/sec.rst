@@ -215,9 +215,25 @@ and the highest arrival rate. Packing the two idle lanes of the second cycle wit
 would give 8/7 of that rate, which a faster reorder drain would need. That packing is not
 built.
 
-The straight path (a flit at release that meets an empty reorder RAM) now passes the reorder
-unit and the in-order stage in two cycles after the CRC check, and an in-order flit reaches the
-unpacker six cycles after its first half in the unit testbench.
+A flit at release that meets an empty reorder RAM passes the reorder unit and the in-order
+stage in two cycles after the CRC check, one more than in a build without security. The
+top-level figures of the security build are in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement (``make top-run-latency TOP_CFG=sec``, ``make top-run-nak_latency TOP_CFG=sec``)
+     - Result
+     - Target
+   * - Message to lanes
+     - 12 to 13 cycles over 96 messages
+     - at most 14
+   * - Lanes to in-order delivery
+     - 16 to 22 cycles over 96 messages
+     - at most 22
+   * - NAK received to replayed flit on the lanes
+     - 19 cycles, worst of 20 NAKs
+     - at most 24
 
 Keys
 ----
