@@ -9,8 +9,9 @@ Missed targets and failing tests
 --------------------------------
 
 * Goodput at a post-FEC flit error rate of 1e-2 on mixed VCs is 93.8% of error-free (target
-  95%), measured by ``make test`` (top test ``goodput`` in the link and default builds). One VC
-  at full rate reaches 98.8%. A backlog in the reorder RAM after a replay hole drains only in
+  95%), measured by ``make test`` (top test ``goodput`` in the link and default builds), and
+  93.2% in the security build (``make top-run-goodput TOP_CFG=sec``). One VC at full rate
+  reaches 98.8% in both. A backlog in the reorder RAM after a replay hole drains only in
   slots without arriving data, so under full load it shrinks the 256-flit window. No attempt to
   change this has been made yet.
 * Security build: in ``axis_rules`` a message cut by a start beat is never delivered, and the
