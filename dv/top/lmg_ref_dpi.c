@@ -160,6 +160,54 @@ int lmg_ref_flit_ok(const svBitVecVal* flit) {
   return crc64_words(flit, 240) == stored;
 }
 
+/* GF(2^8) with polynomial 0x11D */
+static uint8_t gf_mul(uint8_t a, uint8_t b) {
+  uint8_t r = 0;
+  while (b) {
+    if (b & 1) r ^= a;
+    a = (uint8_t)((a << 1) ^ ((a & 0x80) ? 0x1D : 0));
+    b >>= 1;
+  }
+  return r;
+}
+
+static uint8_t flit_byte(const svBitVecVal* v, int i) { return (uint8_t)(v[i / 4] >> (8 * (i % 4))); }
+
+static void set_flit_byte(svBitVecVal* v, int i, uint8_t b) {
+  v[i / 4] = (v[i / 4] & ~(0xFFu << (8 * (i % 4)))) | ((svBitVecVal)b << (8 * (i % 4)));
+}
+
+/* Rewrite the CRC and the four RS(64,62) parity pairs of a flit after its bytes 0..239 changed.
+   Codeword j holds bytes 4k+j, byte 0 side as the highest power; generator x^2 + 3x + 2. */
+void lmg_ref_flit_reseal(svBitVecVal* flit) {
+  uint64_t crc = crc64_words(flit, 240);
+  for (int i = 0; i < 8; i++) set_flit_byte(flit, 240 + i, (uint8_t)(crc >> (8 * i)));
+  for (int j = 0; j < 4; j++) {
+    uint8_t r1 = 0, r0 = 0;
+    for (int k = 0; k < 62; k++) {
+      uint8_t f = flit_byte(flit, 4 * k + j) ^ r1;
+      r1 = r0 ^ gf_mul(f, 3);
+      r0 = gf_mul(f, 2);
+    }
+    set_flit_byte(flit, 248 + j, r1);
+    set_flit_byte(flit, 252 + j, r0);
+  }
+}
+
+/* Nonzero when both syndromes, at 1 and at alpha, of every codeword are zero */
+int lmg_ref_rs_ok(const svBitVecVal* flit) {
+  for (int j = 0; j < 4; j++) {
+    uint8_t s0 = 0, s1 = 0;
+    for (int k = 0; k < 64; k++) {
+      uint8_t b = flit_byte(flit, 4 * k + j);
+      s0 ^= b;
+      s1 = gf_mul(s1, 2) ^ b;
+    }
+    if (s0 != 0 || s1 != 0) return 0;
+  }
+  return 1;
+}
+
 #ifdef __cplusplus
 }
 #endif

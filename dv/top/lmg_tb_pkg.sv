@@ -38,6 +38,10 @@ package lmg_tb_pkg;
     output bit [FlitBits-1:0] plain
   );
 
+  // CRC and RS parity rewrite for the channel attacker, RS syndrome check
+  import "DPI-C" function void lmg_ref_flit_reseal(inout bit [FlitBits-1:0] flit);
+  import "DPI-C" function int lmg_ref_rs_ok(input bit [FlitBits-1:0] flit);
+
   typedef logic [GranuleBits-1:0] granule_t;
   typedef granule_t granule_q_t[$];
   typedef logic [BlockBits-1:0] block_t;
@@ -1277,6 +1281,7 @@ package lmg_tb_pkg;
         rec.flipped = cur_flip;
         log.push_back(rec);
       end
+      if (h.data && slot_watch) watch_slot(h, c1);
       if (h.data && iv != null) check_sealed(flit, h, plain);
       else plain = flit;
       if (h.data && probe != null && probe.enable) begin
@@ -1305,6 +1310,7 @@ package lmg_tb_pkg;
             if (rekey_state == 1) rekey_state = 2;
           end
           locked = 1'b1;
+          if (attack_left > 0) attack_flit({half, prev_half}, prev_cycle, d);
           record({half, prev_half}, prev_cycle, cyc);
         end else begin
           locked = 1'b0;
@@ -1392,6 +1398,104 @@ package lmg_tb_pkg;
         out_data[l] = line_data[reverse ? NumLanes - 1 - l : l];
         out_valid[l] = line_valid[reverse ? NumLanes - 1 - l : l];
       end
+    endfunction
+
+    //------------------------------------------------------------------------------------------
+    // Key slot watch and tag attacker of the security tests
+    //------------------------------------------------------------------------------------------
+
+    bit slot_watch;
+    bit new_slot;
+    bit switch_armed;
+    bit switch_to;
+    longint switch_deadline;
+    bit slot_of[longint];
+    longint switches_seen;
+    longint replays_across;
+    int attack_left;
+    int attack_gap;
+    int attack_skip;
+    longint attacked;
+    int attack_seq[$];
+    longint attack_cycle[$];
+
+    // Expect new data flits to move to slot `to` from now on, and by `deadline` at the latest
+    function void expect_switch(bit to, longint deadline);
+      switch_armed = 1'b1;
+      switch_to = to;
+      switch_deadline = deadline;
+    endfunction
+
+    // New data flits carry the selected slot, a resent flit keeps the slot it was first sent under
+    function void watch_slot(lmg_header_t h, longint cyc);
+      longint e;
+      e = ext_sequence(int'(h.seq));
+      if (e > ext_top) begin
+        if (switch_armed && h.key_slot == switch_to) begin
+          new_slot = switch_to;
+          switch_armed = 1'b0;
+          switches_seen++;
+          lmg_tb_log::info($sformatf("%s: first new data flit under slot %0d", where(int'(h.seq), e), h.key_slot));
+        end else if (h.key_slot != new_slot) begin
+          lmg_tb_log::fail($sformatf("%s: new data flit under slot %0d, selected slot %0d", where(int'(h.seq), e),
+                                     h.key_slot, new_slot));
+        end else if (switch_armed && cyc > switch_deadline) begin
+          lmg_tb_log::fail($sformatf("%s: new data flit under slot %0d %0d cycles after the switch to slot %0d took effect",
+                                     where(int'(h.seq), e), h.key_slot, cyc - switch_deadline, switch_to));
+        end
+        slot_of[e] = h.key_slot;
+        if (slot_of.exists(e - WindowFlits * 4)) slot_of.delete(e - WindowFlits * 4);
+        return;
+      end
+      if (!slot_of.exists(e)) return;
+      if (slot_of[e] != h.key_slot) begin
+        lmg_tb_log::fail($sformatf("%s: resent under slot %0d, first sent under slot %0d", where(int'(h.seq), e),
+                                   h.key_slot, slot_of[e]));
+      end
+      if (h.key_slot != new_slot) replays_across++;
+    endfunction
+
+    // Change ciphertext of a new data flit in its second half and rewrite CRC and parity to match
+    function void attack_flit(logic [FlitBits-1:0] flit, longint c1, inout logic [NumLanes-1:0][LaneBits-1:0] d);
+      lmg_header_t h;
+      bit [FlitBits-1:0] forged;
+      int slots[$];
+      int slot;
+      int byte_index;
+      h = flit_header(flit);
+      if (!h.data || cur_destroy || cur_flip || ext_sequence(int'(h.seq)) <= ext_top) return;
+      if (attack_skip > 0) begin
+        attack_skip--;
+        return;
+      end
+      for (int s = SlotsPerHalf; s < TagSlot; s++) begin
+        lmg_desc_t desc;
+        desc = flit_desc(flit, s);
+        if (desc.valid) slots.push_back(s);
+      end
+      if (slots.size() == 0) return;
+
+      // Check the reference against the flit as sent before trusting it
+      forged = flit;
+      lmg_ref_flit_reseal(forged);
+      if (forged !== flit) lmg_tb_log::fail($sformatf("%s: reference CRC or RS parity differs from the flit as sent", name));
+
+      // Flip one byte of a data slot and reseal
+      slot = slots[rng.range(0, slots.size() - 1)];
+      byte_index = Slot0Offset + GranuleBytes * slot + rng.range(0, GranuleBytes - 1);
+      forged[8*byte_index+:8] ^= 8'(rng.range(1, 255));
+      lmg_ref_flit_reseal(forged);
+      if (lmg_ref_flit_ok(forged) == 0 || lmg_ref_rs_ok(forged) == 0 || forged[HalfBits-1:0] !== flit[HalfBits-1:0]) begin
+        lmg_tb_log::fail($sformatf("%s: forged flit of seq %0d is not CRC-good with clean codewords", name, h.seq));
+      end
+      d = forged[FlitBits-1:HalfBits];
+      attacked++;
+      attack_left--;
+      attack_skip = attack_gap;
+      attack_seq.push_back(int'(h.seq));
+      attack_cycle.push_back(c1);
+      lmg_tb_log::info($sformatf("%s: seq %0d forged in byte %0d of slot %0d, CRC and parity rewritten", name, h.seq,
+                                 byte_index, slot));
     endfunction
   endclass
 

@@ -695,6 +695,7 @@ module tb_top;
 
   task automatic finish_test();
     sb.final_check();
+    sec_check_tracker();
     if (TbCfg.EnableSec) begin
       lmg_tb_log::info($sformatf("security: %0d data flits opened and tag-checked, %0d messages decrypted and matched, %0d (key, IV) pairs, %0d identical resends, %0d key loads",
                                  sealed_total(), wire_total(), iv.pairs, iv.resends, sec_loads));
@@ -2048,7 +2049,8 @@ module tb_top;
     finish_test();
   endtask
 
-`include "tb_tests_mut.svh"
+  `include "tb_tests_mut.svh"
+  `include "tb_tests_sec.svh"
 
   //--------------------------------------------------------------------------------------------
   // Start-up and test selection
@@ -2143,6 +2145,8 @@ module tb_top;
       "red_residue": test_red_residue();
       "red_bad_checksum": test_red_bad_checksum();
       "sec_reset_rekey": test_sec_reset_rekey();
+      "sec_key_rotation": test_sec_key_rotation();
+      "sec_tag_attack": test_sec_tag_attack();
       default: lmg_tb_log::fail($sformatf("unknown test %s", test_name));
     endcase
     if (!test_done) lmg_tb_log::fail($sformatf("test %s returned without a verdict", test_name));

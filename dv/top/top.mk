@@ -19,7 +19,7 @@ TOP_RTL_LOCAL := $(TOP_RTL_PKGS) $(filter-out $(TOP_RTL_PKGS),$(wildcard rtl/*.s
 TOP_RTL_LIST := $(if $(TOP_RTL_F),$(TOP_RTL_F),$(TOP_BUILD)/rtl_local.f)
 
 TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/lmg_tb_cover.sv dv/top/tb_top.sv
-TOP_TB_INC := dv/top/tb_tests_mut.svh
+TOP_TB_INC := dv/top/tb_tests_mut.svh dv/top/tb_tests_sec.svh
 TOP_DPI_SRC := dv/top/lmg_ref_dpi.c dv/top/lmg_ref_aes.c
 
 # Compile the reduction lane and the AES pipeline once for all their instances. Verilator 5.052
@@ -32,7 +32,7 @@ TOP_VFLAGS := --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
   -DLMG_TB_CFG=$(TOP_PARAM_$(TOP_CFG)) +incdir+dv/top --top-module tb_top -Mdir $(TOP_BUILD) -o Vtb_top \
   $(TOP_HIER_$(TOP_CFG)) $(COVERAGE_VFLAGS) dv/lmg_tb.vlt
 
-# Tests of each build; the reduction tests need the engine, sec_reset_rekey needs security
+# Tests of each build; the reduction tests need the engine, the sec_ tests need security
 TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles latency axis_rules regs \
   fec_bitflip replay_random acknak_loss burst12 burst40 goodput nak_latency \
   retrain_mid_traffic retrain_mid_replay retrain_noisy reset_core_mid_traffic \
@@ -43,7 +43,7 @@ TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_
 TOP_TESTS_LONG := gbn_1e3
 TOP_TESTS_default := $(TOP_TESTS_LINK) $(TOP_TESTS_RED)
 TOP_TESTS_link := $(TOP_TESTS_LINK)
-TOP_TESTS_sec := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) sec_reset_rekey
+TOP_TESTS_sec := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) sec_reset_rekey sec_key_rotation sec_tag_attack
 TOP_TESTS := $(TOP_TESTS_$(TOP_CFG))
 
 # Extra plusargs per test

@@ -1,0 +1,282 @@
+// Security-build top-level tests
+
+  localparam int RegSecIrqEnable = 'h010;
+  localparam int SecStatusTxFree0 = 4;
+  localparam int SecIrqTagError = 0;
+  localparam int IrqSummarySec = 5;
+  localparam int SwitchSettleCycles = 128;
+
+  // Every data flit seen on a channel went through the (key, IV) tracker and its tag check
+  function automatic void sec_check_tracker();
+    if (!TbCfg.EnableSec) return;
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (chan[t][p].iv == null) lmg_tb_log::fail($sformatf("security: channel %s has no IV tracker", chan[t][p].name));
+        if (chan[t][p].sealed_flits != chan[t][p].data_flits) begin
+          lmg_tb_log::fail($sformatf("security: channel %s opened %0d of %0d data flits", chan[t][p].name,
+                                     chan[t][p].sealed_flits, chan[t][p].data_flits));
+        end
+      end
+    end
+  endfunction
+
+  task automatic sec_wait_tx_free(int t, int p, bit slot, int timeout);
+    logic [31:0] status;
+    longint start;
+    start = cycle;
+    forever begin
+      reg_read(t, sec_reg(p, RegSecStatus), status);
+      if (status[SecStatusTxFree0+slot]) break;
+      if (cycle - start > longint'(timeout)) begin
+        lmg_tb_log::fail($sformatf("tile %s port %0d: transmit slot %0d not free after %0d cycles, STATUS %08h",
+                                   tile_name(t), p, slot, timeout, status));
+      end
+      wait_cycles(64);
+    end
+  endtask
+
+  // A LOAD of a transmit slot in use must answer PSLVERR and leave the slot valid
+  task automatic sec_expect_refused_load(int t, int p, bit slot, string why);
+    logic [31:0] rdata;
+    logic [31:0] value;
+    bit slverr;
+    apb[t].access(1'b1, 16'(slot_reg(p, SecTxSlot0 + slot, RegSecLoad)), 32'h1, 1'b0, rdata, slverr);
+    if (!slverr) begin
+      lmg_tb_log::fail($sformatf("tile %s port %0d: LOAD of transmit slot %0d (%s) accepted, PSLVERR expected",
+                                 tile_name(t), p, slot, why));
+    end
+    reg_read(t, slot_reg(p, SecTxSlot0 + slot, RegSecLoad), value);
+    if (value[1:0] != 2'b01) begin
+      lmg_tb_log::fail($sformatf("tile %s port %0d: transmit slot %0d LOAD reads %08h after the refused load",
+                                 tile_name(t), p, slot, value));
+    end
+  endtask
+
+  // Move the transmit direction of tile t, port p to a fresh key in slot `to`
+  task automatic sec_rotate(int t, int p, bit to);
+    logic [255:0] key;
+    logic [31:0] salt;
+    logic [31:0] status;
+    longint start;
+    lmg_channel ch;
+    ch = chan[t][p];
+    for (int w = 0; w < 8; w++) key[32*w+:32] = test_rng.word();
+    salt = test_rng.word();
+
+    // Load the peer's receive slot first, then the local transmit slot
+    sec_wait_tx_free(t, p, to, 30000);
+    sec_write_slot(1 - t, p, SecRxSlot0 + int'(to), key, salt);
+    sec_wait_valid(1 - t, p, SecRxSlot0 + int'(to));
+    sec_write_slot(t, p, SecTxSlot0 + int'(to), key, salt);
+    sec_wait_valid(t, p, SecTxSlot0 + int'(to));
+    ch.load_key(to, key, salt, 1'b0);
+
+    // Switch, destroying a flit every 16 cycles until the first new-slot flit, so that old-slot
+    // flits are still waiting for their replay when the new slot takes over
+    start = cycle;
+    ch.expect_switch(to, cycle + 100000);
+    fork
+      begin
+        reg_write(t, sec_reg(p, RegSecCtrl), 32'(to));
+        ch.switch_deadline = cycle + longint'(SwitchSettleCycles);
+      end
+      begin
+        for (int i = 0; i < 6 && ch.switch_armed; i++) begin
+          ch.destroy_left = 1;
+          wait_cycles(16);
+        end
+      end
+    join
+
+    // The old slot stays in use at least until the ACK of its last flit returns, a round trip
+    // after the switch, and the selected slot is in use by definition
+    sec_expect_refused_load(t, p, !to, "just deselected");
+    sec_expect_refused_load(t, p, to, "selected");
+    reg_read(t, sec_reg(p, RegSecStatus), status);
+    while (ch.switch_armed) begin
+      if (cycle - start > 4000) lmg_tb_log::fail($sformatf("%s: no new data flit under slot %0d", ch.name, to));
+      wait_cycles(16);
+    end
+    lmg_tb_log::info($sformatf("sec_key_rotation: %s now on slot %0d, switch seen %0d cycles after the CTRL write started, STATUS %08h",
+                               ch.name, to, cycle - start, status));
+  endtask
+
+  // Rotate keys in both directions of every port under full traffic and a flit error rate of 1e-2
+  task automatic test_sec_key_rotation();
+    int switches;
+    int error_ppm;
+    longint across;
+    longint replays;
+    logic [31:0] value;
+    if (!TbCfg.EnableSec) lmg_tb_log::fail("sec_key_rotation: needs the security build");
+    if (!$value$plusargs("switches=%d", switches)) switches = 3;
+    if (!$value$plusargs("flit_error_ppm=%d", error_ppm)) error_ppm = 10000;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) chan[t][p].slot_watch = 1'b1;
+    traffic_all(1 << 30, '1);
+    all_faults(error_ppm);
+    wait_cycles(2000);
+    for (int k = 0; k < switches; k++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int t = 0; t < NumTiles; t++) sec_rotate(t, p, k % 2 == 0);
+      end
+    end
+    wait_cycles(2000);
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) src[t][p].gen_remaining = 0;
+    wait_drain(300000);
+    clear_all_faults();
+
+    // Every channel switched each time and resent old-slot flits after a switch
+    across = 0;
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        lmg_channel ch;
+        ch = chan[t][p];
+        lmg_tb_log::info($sformatf("sec_key_rotation: %s %0d switches, %0d flits resent under the previous slot, %0d destroyed",
+                                   ch.name, ch.switches_seen, ch.replays_across, ch.destroyed));
+        if (ch.switches_seen != longint'(switches)) begin
+          lmg_tb_log::fail($sformatf("sec_key_rotation: %s saw %0d switches of %0d", ch.name, ch.switches_seen, switches));
+        end
+        if (ch.replays_across == 0) lmg_tb_log::fail($sformatf("sec_key_rotation: %s resent no flit across a switch", ch.name));
+        across += ch.replays_across;
+        reg_read(1 - t, sec_reg(p, RegSecTagErrors), value);
+        if (value != 0) lmg_tb_log::fail($sformatf("sec_key_rotation: tile %s port %0d TAG_ERRORS %0d", tile_name(1 - t), p, value));
+        read_counter(1 - t, p, CntTagError, value);
+        if (value != 0) lmg_tb_log::fail($sformatf("sec_key_rotation: tile %s port %0d tag_error %0d", tile_name(1 - t), p, value));
+      end
+    end
+    sum_counter(TileA, CntReplay, replays);
+    lmg_tb_log::info($sformatf("sec_key_rotation: %0d switches per direction, %0d resends across a switch, %0d replays by tile A, %0d (key, IV) pairs, %0d identical resends",
+                               switches, across, replays, iv.pairs, iv.resends));
+    if (replays == 0) lmg_tb_log::fail("sec_key_rotation: tile A counted no replay");
+    finish_test();
+  endtask
+
+  // Forge ciphertext of chosen data flits with CRC and parity rewritten, so that only the tag
+  // can catch it
+  task automatic test_sec_tag_attack();
+    int per_channel;
+    longint start;
+    bit pending;
+    logic [31:0] value;
+    if (!TbCfg.EnableSec) lmg_tb_log::fail("sec_tag_attack: needs the security build");
+    per_channel = 3;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+
+    // Enable only the tag error interrupts, from a clear state
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        reg_write(t, sec_reg(p, RegSecIrqStatus), '1);
+        reg_write(t, port_reg(p, RegIrqStatus), '1);
+        reg_write(t, sec_reg(p, RegSecIrqEnable), 32'(1 << SecIrqTagError));
+        reg_write(t, port_reg(p, RegIrqEnable), 32'(1 << int'(CntTagError)));
+        chan[t][p].log_enable = 1'b1;
+      end
+    end
+    traffic_all(1 << 30, '1);
+    wait_cycles(1000);
+    for (int t = 0; t < NumTiles; t++) begin
+      if (irq[t] !== 1'b0) lmg_tb_log::fail($sformatf("sec_tag_attack: tile %s irq %b before any attack", tile_name(t), irq[t]));
+      for (int p = 0; p < NumPorts; p++) begin
+        reg_read(t, sec_reg(p, RegSecIrqStatus), value);
+        if (value[SecIrqTagError]) lmg_tb_log::fail($sformatf("sec_tag_attack: tile %s port %0d tag error status before any attack", tile_name(t), p));
+      end
+    end
+
+    // Forge three new data flits on every channel, spaced apart
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        chan[t][p].attack_gap = 30 + 3 * (t * NumPorts + p);
+        chan[t][p].attack_skip = chan[t][p].attack_gap;
+        chan[t][p].attack_left = per_channel;
+      end
+    end
+    start = cycle;
+    do begin
+      wait_cycles(64);
+      pending = 1'b0;
+      for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) if (chan[t][p].attack_left > 0) pending = 1'b1;
+      if (pending && cycle - start > 40000) lmg_tb_log::fail("sec_tag_attack: not every channel carried a data flit to forge");
+    end while (pending);
+    wait_cycles(3000);
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) src[t][p].gen_remaining = 0;
+    wait_drain(200000);
+
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        lmg_channel ch;
+        lmg_channel back;
+        int rx;
+        int naks;
+        int resent;
+        logic [31:0] tag_count;
+        logic [31:0] tag_errors;
+        ch = chan[t][p];
+        back = chan[1-t][p];
+        rx = 1 - t;
+
+        // Each forged flit was NAKed by the receiver and then sent again
+        naks = 0;
+        resent = 0;
+        foreach (ch.attack_seq[a]) begin
+          longint nak_cycle;
+          nak_cycle = -1;
+          foreach (back.log[i]) begin
+            if (back.log[i].first_cycle > ch.attack_cycle[a] && back.log[i].first_cycle < ch.attack_cycle[a] + 4000 &&
+                back.log[i].header.ack_type == AckNak && int'(back.log[i].header.ack_seq) == ch.attack_seq[a]) begin
+              nak_cycle = back.log[i].second_cycle;
+              break;
+            end
+          end
+          if (nak_cycle < 0) begin
+            lmg_tb_log::fail($sformatf("sec_tag_attack: %s forged seq %0d in cycle %0d was never NAKed", ch.name,
+                                       ch.attack_seq[a], ch.attack_cycle[a]));
+          end
+          naks++;
+          foreach (ch.log[i]) begin
+            if (ch.log[i].first_cycle > nak_cycle && ch.log[i].first_cycle < nak_cycle + 4000 && ch.log[i].header.data &&
+                int'(ch.log[i].header.seq) == ch.attack_seq[a]) begin
+              lmg_tb_log::info($sformatf("sec_tag_attack: %s seq %0d forged in cycle %0d, NAK sent in cycle %0d, resent in cycle %0d",
+                                         ch.name, ch.attack_seq[a], ch.attack_cycle[a], nak_cycle, ch.log[i].first_cycle));
+              resent++;
+              break;
+            end
+          end
+        end
+        if (ch.attacked != longint'(per_channel) || resent != per_channel) begin
+          lmg_tb_log::fail($sformatf("sec_tag_attack: %s forged %0d flits, %0d NAKed, %0d resent after the NAK, %0d wanted",
+                                     ch.name, ch.attacked, naks, resent, per_channel));
+        end
+
+        // The receiver counted exactly the forged flits and nothing that FEC or CRC caught
+        read_counter(rx, p, CntTagError, tag_count);
+        reg_read(rx, sec_reg(p, RegSecTagErrors), tag_errors);
+        if (tag_count != 32'(ch.attacked) || tag_errors != 32'(ch.attacked)) begin
+          lmg_tb_log::fail($sformatf("sec_tag_attack: tile %s port %0d tag_error %0d, TAG_ERRORS %0d, forged %0d",
+                                     tile_name(rx), p, tag_count, tag_errors, ch.attacked));
+        end
+        read_counter(rx, p, CntCrcError, value);
+        if (value != 0) lmg_tb_log::fail($sformatf("sec_tag_attack: tile %s port %0d crc_error %0d", tile_name(rx), p, value));
+        read_counter(rx, p, CntFecUncorrectable, value);
+        if (value != 0) lmg_tb_log::fail($sformatf("sec_tag_attack: tile %s port %0d fec_uncorrectable %0d", tile_name(rx), p, value));
+        read_counter(rx, p, CntFecCorrected, value);
+        if (value != 0) lmg_tb_log::fail($sformatf("sec_tag_attack: tile %s port %0d fec_corrected %0d", tile_name(rx), p, value));
+
+        // Interrupt status in the security window and the port, and the summary
+        reg_read(rx, sec_reg(p, RegSecIrqStatus), value);
+        if (!value[SecIrqTagError]) lmg_tb_log::fail($sformatf("sec_tag_attack: tile %s port %0d security IRQ_STATUS %08h", tile_name(rx), p, value));
+        reg_read(rx, port_reg(p, RegIrqStatus), value);
+        if (!value[int'(CntTagError)]) lmg_tb_log::fail($sformatf("sec_tag_attack: tile %s port %0d IRQ_STATUS %08h", tile_name(rx), p, value));
+        reg_read(rx, RegIrqSummary, value);
+        if (!value[p] || !value[IrqSummarySec]) lmg_tb_log::fail($sformatf("sec_tag_attack: tile %s IRQ_SUMMARY %08h", tile_name(rx), value));
+        lmg_tb_log::info($sformatf("sec_tag_attack: %s %0d forged, %0d NAKed and resent, tile %s tag_error %0d TAG_ERRORS %0d",
+                                   ch.name, ch.attacked, resent, tile_name(rx), tag_count, tag_errors));
+      end
+    end
+    for (int t = 0; t < NumTiles; t++) begin
+      if (irq[t] !== 1'b1) lmg_tb_log::fail($sformatf("sec_tag_attack: tile %s irq %b after the attack", tile_name(t), irq[t]));
+    end
+    finish_test();
+  endtask
