@@ -35,16 +35,24 @@
     end
   endtask
 
-  // A LOAD of a transmit slot in use must answer PSLVERR and leave the slot valid
+  // A LOAD of a transmit slot in use must answer PSLVERR and leave the slot valid. An accepted
+  // load reloads the key already staged for that slot, so the run goes on and fails at its end.
+  longint sec_loads_accepted;
+  longint sec_loads_refused;
+
   task automatic sec_expect_refused_load(int t, int p, bit slot, string why);
     logic [31:0] rdata;
     logic [31:0] value;
     bit slverr;
     apb[t].access(1'b1, 16'(slot_reg(p, SecTxSlot0 + slot, RegSecLoad)), 32'h1, 1'b0, rdata, slverr);
     if (!slverr) begin
-      lmg_tb_log::fail($sformatf("tile %s port %0d: LOAD of transmit slot %0d (%s) accepted, PSLVERR expected",
+      sec_loads_accepted++;
+      lmg_tb_log::info($sformatf("ERROR tile %s port %0d: LOAD of transmit slot %0d (%s) accepted, PSLVERR expected",
                                  tile_name(t), p, slot, why));
+      sec_wait_valid(t, p, SecTxSlot0 + int'(slot));
+      return;
     end
+    sec_loads_refused++;
     reg_read(t, slot_reg(p, SecTxSlot0 + slot, RegSecLoad), value);
     if (value[1:0] != 2'b01) begin
       lmg_tb_log::fail($sformatf("tile %s port %0d: transmit slot %0d LOAD reads %08h after the refused load",
@@ -150,6 +158,9 @@
     lmg_tb_log::info($sformatf("sec_key_rotation: %0d switches per direction, %0d resends across a switch, %0d replays by tile A, %0d (key, IV) pairs, %0d identical resends",
                                switches, across, replays, iv.pairs, iv.resends));
     if (replays == 0) lmg_tb_log::fail("sec_key_rotation: tile A counted no replay");
+    lmg_tb_log::info($sformatf("sec_key_rotation: %0d loads of slots in use refused, %0d accepted", sec_loads_refused,
+                               sec_loads_accepted));
+    if (sec_loads_accepted != 0) lmg_tb_log::fail($sformatf("sec_key_rotation: %0d loads of slots in use accepted", sec_loads_accepted));
     finish_test();
   endtask
 
@@ -175,7 +186,8 @@
         chan[t][p].log_enable = 1'b1;
       end
     end
-    traffic_all(1 << 30, '1);
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) src[t][p].gap_cycles = 8;
+    traffic_all(1 << 30, '1, 8, 32);
     wait_cycles(1000);
     for (int t = 0; t < NumTiles; t++) begin
       if (irq[t] !== 1'b0) lmg_tb_log::fail($sformatf("sec_tag_attack: tile %s irq %b before any attack", tile_name(t), irq[t]));
