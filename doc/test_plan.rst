@@ -58,6 +58,10 @@ bad symbols into each of the four codewords, so FEC cannot repair it and the CRC
 single bit flip per flit is always correctable. Bubbles pause every lane for one cycle and lose
 nothing; the extra delay they add is absorbed by later idle words and is capped at 8 cycles.
 A dropped lane word is lost, which misaligns the lanes until the tile retrains.
+For the security tests the channel can also forge a data flit: it changes a ciphertext byte in
+the second half and rewrites the CRC-64 and the four RS parity pairs (``lmg_ref_flit_reseal``,
+checked against the unchanged flit first), and it can check the key slot of every data flit
+against the slot that software selected.
 
 Every knob works whether or not the tile handles it yet.
 
@@ -311,7 +315,38 @@ Test                         Stimulus and check                                 
                              after the re-initialization arrive whole, that
                              no (key, IV) pair repeats, and that
                              ``TAG_ERRORS`` stays 0
+``sec_key_rotation``         Full traffic on every port and VC with flits       Key rotation
+                             destroyed at 1e-2 on every link. Each direction    under replay,
+                             of every port switches slot three times (load      slot reuse
+                             the peer's receive slot, then the transmit slot,
+                             write ``CTRL``, wait for ``STATUS`` to show the
+                             old slot free before reloading it), with flits
+                             destroyed up to the switch. New data flits must
+                             carry the selected slot by 128 cycles after the
+                             ``CTRL`` write, a resent flit keeps its first
+                             slot, every link must resend at least one flit
+                             across a switch, a ``LOAD`` of the selected slot
+                             and of the slot just left answers PSLVERR and
+                             leaves it valid, delivery is exact, no (key, IV)
+                             pair repeats and no tag error is counted
+``sec_tag_attack``           Messages of 8 to 32 granules with 8 idle cycles    Tag failure
+                             between them on every port and VC. The channel     path
+                             changes one ciphertext byte in the second half of
+                             three new data flits per link and rewrites CRC-64
+                             and RS parity, so the flit passes FEC and CRC.
+                             The forged flit must be dropped and its message
+                             delivered exactly once, the receiver must NAK
+                             that sequence and the sender resend it (from the
+                             channel logs), ``tag_error`` and ``TAG_ERRORS``
+                             must equal the forged count with no CRC or FEC
+                             event, and the tag error bits of the security
+                             and port ``IRQ_STATUS``, ``IRQ_SUMMARY`` and
+                             ``irq`` must be set
 ============================ ================================================== ================
+
+Both tests need the security build and fail at once in any other. Every test of the security
+build also checks at its end that each data flit seen by a channel monitor was opened and
+passed through ``lmg_iv_tracker``.
 
 Cover points
 ------------
