@@ -87,6 +87,16 @@ Weaknesses found by reasoning or probes
   reset tile's own counters restart at zero. In these tests the senders are out of credit at
   the reset, so few partial tails are in flight. Dropping a partial tail is exercised by
   ``reset_core_mid_traffic``.
+* The channel monitor opens only flits that leave the transmitter with a good CRC. A flit sent
+  with a bad CRC is not framed, so a (key, IV) reuse in such a flit would not be seen by
+  ``lmg_iv_tracker``, although an eavesdropper on the link would see it.
+* ``sec_key_rotation`` and ``sec_tag_attack`` have not yet reached their end-of-test checks
+  (slot-switch and resend counts, NAK and resend search in the channel logs, counters and
+  interrupts) on any RTL, because the present receive path stops them earlier. The forging
+  itself has run: the reference reproduced the CRC and parity of every flit before it was
+  forged, and every forged flit was CRC-good with clean codewords.
+* The rotation test checks the PSLVERR refusal for transmit slots only. The specification
+  gives no rule for when a receive slot is in use.
 * A NAK can still go out in a resync header, and a NAK never directly follows another NAK
   header. Both differ from the protocol model's rule 6 and cost performance only.
 * Training has no time-out, so a port without a peer stays in training. Mask it from the result
