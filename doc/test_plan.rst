@@ -322,8 +322,9 @@ Test                         Stimulus and check                                 
                              write ``CTRL``, wait for ``STATUS`` to show the
                              old slot free before reloading it), with flits
                              destroyed up to the switch. New data flits must
-                             carry the selected slot by 128 cycles after the
-                             ``CTRL`` write, a resent flit keeps its first
+                             move to the selected slot, with at most 8 more
+                             under the old slot once the ``CTRL`` write has
+                             completed, a resent flit keeps its first
                              slot, every link must resend at least one flit
                              across a switch, a ``LOAD`` of the selected slot
                              and of the slot just left answers PSLVERR and

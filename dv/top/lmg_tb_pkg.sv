@@ -1408,7 +1408,9 @@ package lmg_tb_pkg;
     bit new_slot;
     bit switch_armed;
     bit switch_to;
-    longint switch_deadline;
+    bit switch_written;
+    int switch_late;
+    int switch_grace = 8;
     bit slot_of[longint];
     longint switches_seen;
     longint replays_across;
@@ -1419,11 +1421,14 @@ package lmg_tb_pkg;
     int attack_seq[$];
     longint attack_cycle[$];
 
-    // Expect new data flits to move to slot `to` from now on, and by `deadline` at the latest
-    function void expect_switch(bit to, longint deadline);
+    // Expect new data flits to move to slot `to`. Once the CTRL write has completed
+    // (switch_written), only flits already sealed under the old slot may follow, which are
+    // counted against switch_grace rather than timed, because replays go ahead of new flits.
+    function void expect_switch(bit to);
       switch_armed = 1'b1;
       switch_to = to;
-      switch_deadline = deadline;
+      switch_written = 1'b0;
+      switch_late = 0;
     endfunction
 
     // New data flits carry the selected slot, a resent flit keeps the slot it was first sent under
@@ -1439,9 +1444,9 @@ package lmg_tb_pkg;
         end else if (h.key_slot != new_slot) begin
           lmg_tb_log::fail($sformatf("%s: new data flit under slot %0d, selected slot %0d", where(int'(h.seq), e),
                                      h.key_slot, new_slot));
-        end else if (switch_armed && cyc > switch_deadline) begin
-          lmg_tb_log::fail($sformatf("%s: new data flit under slot %0d %0d cycles after the switch to slot %0d took effect",
-                                     where(int'(h.seq), e), h.key_slot, cyc - switch_deadline, switch_to));
+        end else if (switch_armed && switch_written && ++switch_late > switch_grace) begin
+          lmg_tb_log::fail($sformatf("%s: new data flit under slot %0d in cycle %0d, %0d after the CTRL write to slot %0d completed",
+                                     where(int'(h.seq), e), h.key_slot, cyc, switch_late, switch_to));
         end
         slot_of[e] = h.key_slot;
         if (slot_of.exists(e - WindowFlits * 4)) slot_of.delete(e - WindowFlits * 4);

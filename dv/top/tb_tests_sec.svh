@@ -4,7 +4,6 @@
   localparam int SecStatusTxFree0 = 4;
   localparam int SecIrqTagError = 0;
   localparam int IrqSummarySec = 5;
-  localparam int SwitchSettleCycles = 128;
 
   // Every data flit seen on a channel went through the (key, IV) tracker and its tag check
   function automatic void sec_check_tracker();
@@ -82,11 +81,11 @@
     // Switch, destroying a flit every 16 cycles until the first new-slot flit, so that old-slot
     // flits are still waiting for their replay when the new slot takes over
     start = cycle;
-    ch.expect_switch(to, cycle + 100000);
+    ch.expect_switch(to);
     fork
       begin
         reg_write(t, sec_reg(p, RegSecCtrl), 32'(to));
-        ch.switch_deadline = cycle + longint'(SwitchSettleCycles);
+        ch.switch_written = 1'b1;
       end
       begin
         for (int i = 0; i < 6 && ch.switch_armed; i++) begin
