@@ -116,8 +116,10 @@ packages first.
 A run is ``Vtb_top +test=NAME +seed=N +verilator+rand+reset+2 +verilator+seed+N``. Other
 plusargs are ``+vectors=FILE`` (``ref_selfcheck``), ``+flits=N`` (``gbn_1e3``, default
 200,000), ``+window=N`` (cycles measured by ``goodput`` and ``red_throughput``),
-``+max_cycles=N`` (run budget, default 2,000,000) and ``+stall_cycles=N`` (watchdog, default
-20,000 cycles without a delivery, a result or an APB transfer while work is outstanding).
+``+switches=N`` and ``+flit_error_ppm=N`` (``sec_key_rotation``, default 3 switches per
+direction at 10,000 ppm), ``+max_cycles=N`` (run budget, default 2,000,000) and
+``+stall_cycles=N`` (watchdog, default 20,000 cycles without a delivery, a result or an APB
+transfer while work is outstanding).
 
 Before traffic, every test resets both tiles, waits for ``STATUS.link_state`` to read active on
 every port of both tiles, and, for reduction tests, writes ``PORT_CTRL.engine_mode`` on every
