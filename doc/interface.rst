@@ -110,9 +110,12 @@ cases are handled as follows on ``s_axis``, each counted in a port counter:
 * A last beat whose TKEEP is not granule-aligned is rounded up to whole granules (``tkeep_error``).
 * A message longer than 32 granules is ended at the 32nd granule and the rest of it, up to
   TLAST, is dropped (``overlength``). A message is never split into two.
-* A beat with the start bit while a message is still open ends the open message there. That
-  message is marked cut and the receiving tile delivers it with the error bit
-  (``framing_error``).
+* A beat with the start bit while a message is still open ends the open message there
+  (``framing_error``). That message is marked cut in a flit (see Flit format), and the
+  receiving tile delivers the granules that it got with the error bit on the last beat. The
+  mark travels at the latest in the data flit that follows the one carrying the last granule
+  of the cut message, so the receiver closes the message when it takes that flit, whatever
+  follows on the VC.
 * A beat without the start bit while no message is open is dropped (``framing_error``). After
   a core reset this removes the tail of a message that the crossbar had started before it.
 
@@ -153,7 +156,8 @@ hold the lowest of them. Bit ``8i`` of the flit is bit 0 of byte ``i``.
 Bytes           Field
 =============== ===========================================================================
 0 to 5          Header
-6 to 15         Fourteen 5-bit slot descriptors (bits 48 to 117) and 10 reserved bits
+6 to 15         Fourteen 5-bit slot descriptors (bits 48 to 117), the cut mark (bits 118
+                to 120) and 7 reserved bits
 16 to 127       Slots 0 to 6, 16 bytes each
 128 to 239      Slots 7 to 13
 240 to 247      CRC-64 over bytes 0 to 239, least significant byte first
@@ -181,7 +185,22 @@ Descriptor ``i`` (flit bits ``48+5i+4`` to ``48+5i``) describes slot ``i``: bit 
 2:1 VC, bit 3 start of message, bit 4 end of message. Messages are contiguous in the granule
 stream of valid slots, in slot order and then flit sequence order. A message may span flits,
 and messages of different VCs may follow each other inside one flit. In the security build,
-slot 13 carries the 16-byte GCM tag and descriptor 13 is zero.
+slot 13 carries the 16-byte GCM tag and descriptor 13 is zero. Flit bits 127:121 are sent as
+zero and ignored.
+
+The cut mark ends a message that was cut at the sender's ``s_axis``. Bit 118 is valid and bits
+120:119 the VC. After the last slot of a data flit whose mark is valid, the receiver ends the
+message that is open on that VC, and delivers it with the error bit on its last beat. A mark
+for a VC with no open message is ignored. The sender sets the mark in one of two places:
+
+* in the flit that carries the last granule of the cut message, when the cut is known before
+  that flit is formed. The flit then ends with that granule.
+* in the next data flit, when the flit with the last granule was already formed. That flit
+  carries the mark and no granule.
+
+The mark is part of the flit body, so a replayed flit carries it again. A receiver also ends an
+open message with the error bit when a start of message arrives on its VC, and when the message
+reaches 32 granules without an end.
 
 A receiver that gets a first half while it holds another first half keeps the newer one, and
 a second half without a first half is dropped. A flit with an uncorrectable codeword is counted
@@ -588,7 +607,7 @@ are big-endian.
      - IV, then 0x00000001. Data slot ``k`` (0 to 12) uses counter ``k + 2``
    * - AAD (19 bytes)
      - ``E`` (8 bytes), then one byte holding ``s`` (0x00 or 0x01), then flit bytes 6 to 15 as
-       sent (slot descriptors and the reserved bits)
+       sent (slot descriptors, cut mark and reserved bits)
    * - Plaintext and ciphertext (208 bytes)
      - Data slots 0 to 12 in slot order (flit bytes 16 to 127, then 128 to 223)
    * - Tag (16 bytes)

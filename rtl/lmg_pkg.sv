@@ -141,20 +141,31 @@ package lmg_pkg;
     logic    valid;
   } lmg_desc_t;
 
+  // Cut mark, flit bits 118 to 120: the message open on vc after the last slot was cut short
+  typedef struct packed {
+    lmg_vc_e vc;
+    logic    valid;
+  } lmg_cut_t;
+
+  localparam int unsigned DescReservedBits = DescBytes * 8 - NumSlots * $bits(lmg_desc_t)
+                                             - $bits(lmg_cut_t);
+
   // Flit, bit 8i is bit 0 of byte i
   typedef struct packed {
     logic [ParityBytes*8-1:0]      parity;
     logic [CrcBytes*8-1:0]         crc;
     logic [6:0][GranuleBits-1:0]   slots_high;
     logic [6:0][GranuleBits-1:0]   slots_low;
-    logic [9:0]                    desc_reserved;
+    logic [DescReservedBits-1:0]   desc_reserved;
+    lmg_cut_t                      cut;
     lmg_desc_t [NumSlots-1:0]      desc;
     lmg_header_t                   header;
   } lmg_flit_t;
 
-  // Flit body kept by the replay RAM: descriptors, slots and key slot
+  // Flit body kept by the replay RAM: descriptors, cut mark, slots and key slot
   typedef struct packed {
     logic                           key_slot;
+    lmg_cut_t                       cut;
     lmg_desc_t [NumSlots-1:0]       desc;
     logic [NumSlots-1:0][GranuleBits-1:0] slots;
   } lmg_body_t;

@@ -27,7 +27,6 @@ module lmg_replay
   localparam int unsigned RunBits = $bits(ctrl.replay_limit);
   localparam int unsigned HighBits = SlotsPerHalf * GranuleBits;
   localparam int unsigned UsedBits = $clog2(NakQueueDepth + 1);
-  localparam int unsigned DescPadBits = DescBytes * 8 - NumSlots * $bits(lmg_desc_t);
 
   typedef logic [SeqBits-1:0] seq_t;
   typedef logic [WindowBits-1:0] index_t;
@@ -252,7 +251,11 @@ module lmg_replay
   end
 
   assign send_first = {
-    send_body.slots[SlotsPerHalf-1:0], {DescPadBits{1'b0}}, send_body.desc, send_header
+    send_body.slots[SlotsPerHalf-1:0],
+    {DescReservedBits{1'b0}},
+    send_body.cut,
+    send_body.desc,
+    send_header
   };
 
   // Emit the two halves back to back

@@ -406,6 +406,10 @@ module lmg_rx_buffer
   assert property (@(posedge clk) disable iff (!rst_n) restore_q |-> wr_count == '0)
   else $error("lmg_rx_buffer: write during a row restore");
 
+  // A cut granule belongs to the open message
+  assert property (@(posedge clk) disable iff (!rst_n) write_enable && wr_fix_prev |-> tail_q != wp_q)
+  else $error("lmg_rx_buffer: cut with no open message");
+
   // The row under a cut granule is still combining
   assert property (@(posedge clk) disable iff (!rst_n)
     write_enable && wr_fix_prev |-> comb_tag_q[fix_index[CombBits-1]] ==

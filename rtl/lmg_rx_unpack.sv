@@ -36,6 +36,7 @@ module lmg_rx_unpack
   logic                                              second_q;
   half_desc_t                                        second_desc_q;
   half_data_t                                        second_data_q;
+  lmg_cut_t                                          cut_q;
   logic         [      NumVcs-1:0]                   open_q;
   logic         [      NumVcs-1:0][  LengthBits-1:0] length_q;
 
@@ -63,21 +64,6 @@ module lmg_rx_unpack
   assign half_valid = (in_valid || second_q) && !flush;
   assign desc       = in_valid ? in_body.desc[SlotsPerHalf-1:0] : second_desc_q;
   assign data       = in_valid ? in_body.slots[SlotsPerHalf-1:0] : second_data_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      second_q <= 1'b0;
-    end else begin
-      second_q <= in_valid && !flush;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      second_desc_q <= in_body.desc[NumSlots-1:SlotsPerHalf];
-      second_data_q <= in_body.slots[NumSlots-1:SlotsPerHalf];
-    end
-  end
 
   // Frame the granules of each VC in slot order
   always_comb begin
@@ -142,6 +128,20 @@ module lmg_rx_unpack
         end
       end
     end
+
+    // Close a message cut at the sender after the last slot of the flit
+    if (cut_q.valid && open[cut_q.vc] && !(engine_mode && cut_q.vc == VcReduction)) begin
+      if (has_prev[cut_q.vc]) begin
+        last[prev_slot[cut_q.vc]]  = 1'b1;
+        error[prev_slot[cut_q.vc]] = 1'b1;
+      end else begin
+        fix_prev[cut_q.vc] = 1'b1;
+      end
+      open[cut_q.vc]       = 1'b0;
+      done[cut_q.vc]       = done[cut_q.vc] + 1'b1;
+      tail_valid[cut_q.vc] = 1'b1;
+      tail_pos[cut_q.vc]   = count[cut_q.vc];
+    end
   end
 
   // Framing state and stage outputs
@@ -191,10 +191,41 @@ module lmg_rx_unpack
     out_data <= data;
   end
 
+  // Hold the second half, and the cut mark that follows its last slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_q <= 1'b0;
+      cut_q    <= '0;
+    end else begin
+      second_q <= in_valid && !flush;
+      cut_q    <= (in_valid && !flush) ? in_body.cut : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      second_desc_q <= in_body.desc[NumSlots-1:SlotsPerHalf];
+      second_data_q <= in_body.slots[NumSlots-1:SlotsPerHalf];
+    end
+  end
+
 `ifndef SYNTHESIS
   // A new flit only after both halves of the last one
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !second_q)
   else $error("lmg_rx_unpack: new flit during a second half");
+
+  // A cut mark leaves no message open on its VC
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    (cut_q.valid && !(engine_mode && cut_q.vc == VcReduction)) |-> !open[cut_q.vc])
+  else $error("lmg_rx_unpack: message still open after its cut mark");
+
+  // A cut mark ends a message written earlier in place
+  for (genvar v = 0; v < NumVcs; v++) begin : g_cut_assert
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (cut_q.valid && cut_q.vc == lmg_vc_e'(v) && open_q[v] && !has_prev[v]
+       && !(engine_mode && v == int'(VcReduction))) |=> out_fix_prev[v] && out_tail_valid[v])
+    else $error("lmg_rx_unpack: cut mark did not close its message");
+  end
 
   // Granules of one VC are counted once
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -38,6 +38,7 @@ module lmg_tx_arbiter
   logic                          granted;
   logic         [SourceBits-1:0] grant;
   logic                          load;
+  logic                          close;
   logic         [SourceBits-1:0] selected;
   lmg_tx_beat_t                  selected_beat;
 
@@ -98,6 +99,7 @@ module lmg_tx_arbiter
   always_comb begin
     pop       = '0;
     load      = 1'b0;
+    close     = 1'b0;
     busy_d    = busy_q;
     discard_d = discard_q;
     current_d = current_q;
@@ -118,11 +120,14 @@ module lmg_tx_arbiter
       end
     end else if (busy_q) begin
       if (head_valid[current_q]) begin
-        if (head[current_q].som) begin
-          busy_d = 1'b0;
-        end else if (head[current_q].cut) begin
-          pop[current_q] = 1'b1;
-          busy_d         = 1'b0;
+        if (head[current_q].som || head[current_q].cut) begin
+          // Pass the cut on to the gearbox as a marker without granules
+          if (slot_free) begin
+            pop[current_q] = head[current_q].cut;
+            load           = 1'b1;
+            close          = 1'b1;
+            busy_d         = 1'b0;
+          end
         end else if (slot_free) begin
           pop[current_q] = 1'b1;
           load           = 1'b1;
@@ -137,7 +142,15 @@ module lmg_tx_arbiter
     end
   end
 
-  assign selected_beat = head[selected];
+  always_comb begin
+    selected_beat = head[selected];
+    if (close) begin
+      selected_beat.som   = 1'b0;
+      selected_beat.eom   = 1'b0;
+      selected_beat.cut   = 1'b1;
+      selected_beat.count = '0;
+    end
+  end
 
   // Hold the arbiter state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -175,7 +188,7 @@ module lmg_tx_arbiter
 
   assign beat          = beat_q;
   assign beat_valid    = beat_valid_q;
-  assign consume       = load;
+  assign consume       = load && !close;
   assign consume_vc    = selected_beat.vc;
   assign consume_count = selected_beat.count;
 
@@ -195,8 +208,18 @@ module lmg_tx_arbiter
   assert property (p_pop_onehot);
   a_load_into_free :
   assert property (p_load_into_free);
+  property p_close_only_busy;
+    @(posedge clk) disable iff (!rst_n) close |-> (busy_q && !discard_q && !reinit);
+  endproperty
+  property p_marker_empty;
+    @(posedge clk) disable iff (!rst_n) (beat_valid && beat.cut) |-> (beat.count == '0 && !beat.som);
+  endproperty
   a_start_with_credit :
   assert property (p_start_with_credit);
+  a_close_only_busy :
+  assert property (p_close_only_busy);
+  a_marker_empty :
+  assert property (p_marker_empty);
   for (genvar s = 0; s < NumSources; s++) begin : g_assert
     a_pop_valid :
     assert property (@(posedge clk) disable iff (!rst_n) pop[s] |-> head_valid[s]);

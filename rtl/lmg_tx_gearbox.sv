@@ -46,17 +46,25 @@ module lmg_tx_gearbox
   logic                                           last_eom_q;
   logic      [      SeqBits-1:0]                  next_seq_q;
   logic                                           wire_open_q;
+  logic                                           cut_q;
+  lmg_vc_e                                        cut_vc_q;
+  logic      [    LevelBits-1:0]                  cut_pos_q;
+  lmg_cut_t                                       mark_q;
 
   logic                                           handshake;
   logic                                           window_open;
   logic                                           load;
   logic      [     FillBits-1:0]                  take;
+  logic                                           cut_due;
+  logic                                           mark;
+  logic                                           marker;
   granule_t  [ BeatGranules-1:0]                  incoming;
 
   // Offer the flit only while data may flow
   assign flit.valid = flit_valid_q && data_enable && !reinit;
   assign flit.seq = flit_seq_q;
   assign flit.body.key_slot = 1'b0;
+  assign flit.body.cut = mark_q;
   assign flit.body.desc = desc_q;
   assign flit.body.slots = slot_q;
   assign handshake = flit.valid && flit_ready;
@@ -64,28 +72,25 @@ module lmg_tx_gearbox
   // Stall at 256 unacknowledged flits
   assign window_open = (next_seq_q - ack_point) != WindowLimit;
 
-  // Fill the next flit with whatever is stored, up to a whole flit
-  assign load = (level_q != '0) && (!flit_valid_q || handshake) && window_open && !reinit;
+  // Fill the next flit up to a whole flit, or up to a cut and its mark
+  assign cut_due = cut_q && (cut_pos_q <= LevelBits'(DataSlots));
+  assign load = ((level_q != '0) || cut_q) && (!flit_valid_q || handshake) && window_open
+                && !reinit;
+  assign mark = load && cut_due;
   always_comb begin
     take = '0;
-    if (load) begin
+    if (mark) begin
+      take = FillBits'(cut_pos_q);
+    end else if (load) begin
       take = (level_q > LevelBits'(DataSlots)) ? FillBits'(DataSlots) : FillBits'(level_q);
     end
   end
   assign remain = level_q - LevelBits'(take);
 
-  // Split the staged beat into granules
-  always_comb begin
-    for (int j = 0; j < BeatGranules; j++) begin
-      incoming[j].som  = beat.som && (j == 0);
-      incoming[j].eom  = beat.eom && (j + 1 == int'(beat.count));
-      incoming[j].vc   = beat.vc;
-      incoming[j].data = beat.data[j];
-    end
-  end
-
-  // Take the beat only when all of it fits behind what remains
-  assign absorb = beat_valid && !reinit && (32'(remain) + 32'(beat.count) <= StoreGranules);
+  // Take a beat only when all of it fits, and a cut marker only when no other cut waits
+  assign marker = beat_valid && beat.cut;
+  assign absorb = beat_valid && !reinit && (32'(remain) + 32'(beat.count) <= StoreGranules)
+                  && !(beat.cut && cut_q);
 
   // Shift out the taken granules and append the beat
   always_comb begin
@@ -128,6 +133,7 @@ module lmg_tx_gearbox
       flit_seq_q   <= '0;
       fill_q       <= '0;
       desc_q       <= '0;
+      mark_q       <= '0;
       last_eom_q   <= 1'b0;
       next_seq_q   <= '0;
       wire_open_q  <= 1'b0;
@@ -135,6 +141,7 @@ module lmg_tx_gearbox
       flit_valid_q <= 1'b0;
       fill_q       <= '0;
       desc_q       <= '0;
+      mark_q       <= '0;
       next_seq_q   <= '0;
       wire_open_q  <= 1'b0;
     end else begin
@@ -146,6 +153,11 @@ module lmg_tx_gearbox
         flit_seq_q   <= next_seq_q;
         fill_q       <= take;
         next_seq_q   <= next_seq_q + 1'b1;
+        mark_q.valid <= mark;
+        mark_q.vc    <= cut_vc_q;
+        if (mark) begin
+          last_eom_q <= 1'b1;
+        end
         for (int k = 0; k < NumSlots; k++) begin
           desc_q[k] <= '0;
           if (k < int'(take)) begin
@@ -154,13 +166,42 @@ module lmg_tx_gearbox
             desc_q[k].som   <= store_q[k].som;
             desc_q[k].eom   <= store_q[k].eom;
           end
-          if (k + 1 == int'(take)) begin
+          if (k + 1 == int'(take) && !mark) begin
             last_eom_q <= store_q[k].eom;
           end
         end
       end else if (handshake) begin
         flit_valid_q <= 1'b0;
       end
+    end
+  end
+
+  // Hold the position of a cut behind the last granule of its message
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_q     <= 1'b0;
+      cut_vc_q  <= VcRequest;
+      cut_pos_q <= '0;
+    end else if (reinit) begin
+      cut_q <= 1'b0;
+    end else if (absorb && marker) begin
+      cut_q     <= 1'b1;
+      cut_vc_q  <= beat.vc;
+      cut_pos_q <= remain;
+    end else if (mark) begin
+      cut_q <= 1'b0;
+    end else if (cut_q) begin
+      cut_pos_q <= cut_pos_q - LevelBits'(take);
+    end
+  end
+
+  // Split the staged beat into granules
+  always_comb begin
+    for (int j = 0; j < BeatGranules; j++) begin
+      incoming[j].som  = beat.som && (j == 0);
+      incoming[j].eom  = beat.eom && (j + 1 == int'(beat.count));
+      incoming[j].vc   = beat.vc;
+      incoming[j].data = beat.data[j];
     end
   end
 
@@ -184,12 +225,6 @@ module lmg_tx_gearbox
     lost_starts += LostBits'(beat_valid && beat.som);
   end
 
-  // The arbiter consumes cut entries itself
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
-  assign unused = beat.cut;
-  /* verilator lint_on UNUSEDSIGNAL */
-
 `ifndef SYNTHESIS
   property p_flit_held;
     @(posedge clk) disable iff (!rst_n)
@@ -197,6 +232,8 @@ module lmg_tx_gearbox
       flit_seq_q
     ) && $stable(
       desc_q
+    ) && $stable(
+      mark_q
     )));
   endproperty
   property p_window;
@@ -206,7 +243,18 @@ module lmg_tx_gearbox
     @(posedge clk) disable iff (!rst_n) level_q <= LevelBits'(StoreGranules);
   endproperty
   property p_flit_not_empty;
-    @(posedge clk) disable iff (!rst_n) flit_valid_q |-> (fill_q != '0);
+    @(posedge clk) disable iff (!rst_n) flit_valid_q |-> ((fill_q != '0) || mark_q.valid);
+  endproperty
+  property p_cut_in_store;
+    @(posedge clk) disable iff (!rst_n) cut_q |-> (cut_pos_q <= level_q);
+  endproperty
+  property p_cut_ends_open_message;
+    @(posedge clk) disable iff (!rst_n)
+      (cut_q && cut_pos_q != '0) |-> (store_q[cut_pos_q-1'b1].vc == cut_vc_q
+                                      && !store_q[cut_pos_q-1'b1].eom);
+  endproperty
+  property p_marker_waits;
+    @(posedge clk) disable iff (!rst_n) (marker && cut_q) |-> !absorb;
   endproperty
   a_flit_held :
   assert property (p_flit_held);
@@ -216,6 +264,12 @@ module lmg_tx_gearbox
   assert property (p_level_bound);
   a_flit_not_empty :
   assert property (p_flit_not_empty);
+  a_cut_in_store :
+  assert property (p_cut_in_store);
+  a_cut_ends_open_message :
+  assert property (p_cut_ends_open_message);
+  a_marker_waits :
+  assert property (p_marker_waits);
   if (Sec) begin : g_tag_check
     a_tag_slot_empty :
     assert property (

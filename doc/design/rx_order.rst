@@ -201,6 +201,10 @@ the following.
 * A granule with the start bit while a message is open ends the open message at the granule
   before, which gets the end and error bits. The buffer sets these bits in place when that
   granule was written in an earlier cycle.
+* A valid cut mark in the flit ends the open message of its VC after the last slot, while the
+  second half is unpacked. Its last granule gets the end and error bits, in place when it was
+  written in an earlier cycle. A mark for a VC with no open message is ignored, and so is a
+  mark for VC 2 in engine mode.
 * A message that reaches 32 granules without an end bit is closed there with the error bit.
   The peer never sends one, and the rule keeps the start of a partial message within two
   buffer rows of the write pointer.
@@ -294,7 +298,8 @@ presentation at a time, a drain within three cycles of a held flit at ``read`` w
 is ready for it, and that the offered NAK is stable until taken or withdrawn and never names a
 held slot. The buffers check that the buffer never holds more than
 ``BufferGranules`` granules and is never written past the credit, that a message starts only
-when complete, one row write per cycle, and that a cut granule is still in a combining row.
+when complete, one row write per cycle, that a cut granule is still in a combining row and
+belongs to an open message, and that a cut mark ends its message.
 The delivery block checks AXI4-Stream stability until TREADY, a start only on a ready VC, and
 one VC read per cycle.
 
@@ -311,6 +316,9 @@ The channel loses flits and headers, passes bad flits, and injects duplicates an
 the window. ``m_axis`` sees random TREADY and long random stalls of ``m_vc_ready`` per VC,
 which fill the buffers to their limit. Every granule is checked against its message and
 position, every message exactly once and in order per VC, and cut messages with the error bit.
+A cut message is ended in one of three ways, each of which must occur: by the next start on its
+VC, by a mark in the flit of its last granule, or by a mark alone in the next flit. Marked cuts
+need no later message on the VC, so a mark that is not acted on leaves a message undelivered.
 
 .. list-table::
    :header-rows: 1

@@ -119,6 +119,16 @@ are stored, and the store shifts down. Slots are filled from slot 0 and every un
 descriptor is zero. Descriptors carry valid, VC, start and end of message per slot. Messages of
 different VCs can share a flit.
 
+A message cut at ``s_axis`` reaches the arbiter as a cut entry in its queue (another VC
+started) or as a start beat at the head of the queue it is reading (the same VC started). The
+arbiter then stages a cut marker, a beat without granules, and leaves the message. Because
+the arbiter stays on one message until it ends, the last stored granule belongs to the cut
+message, so the gearbox records the cut as a position in its store with the VC. The flit that
+reaches that position takes no granule past it and carries the cut mark (flit bits 118 to
+120). When the last granule had already left the store, the position is 0 and the next flit
+carries only the mark. A second marker waits in the stage register until the first cut has
+been sent, which holds the arbiter for a few cycles at most.
+
 Each loaded flit takes the next sequence number, starting at 0. A flit is not loaded while
 ``(next_seq - ack_point) mod 1024`` equals 256, so at most 256 assigned flits are
 unacknowledged. ``flit.valid`` is low while ``link.data_enable`` is low and in the cycle of
@@ -138,9 +148,9 @@ The pulses follow one per cycle.
 Receivers
 ---------
 
-A message cut by a start beat has no end-of-message descriptor on the link. The receiver sees
-the next start-of-message descriptor, of any VC, while the cut message is still open, and must
-deliver the cut message with the TUSER error bit.
+A message cut by a start beat has no end-of-message descriptor on the link. Its cut mark comes
+in the flit with its last granule or in the next data flit, and the receiver ends the message
+there and delivers it with the TUSER error bit.
 
 Timing
 ------
@@ -165,7 +175,10 @@ The modules carry concurrent assertions for: queue overflow and underflow, resul
 with room, TREADY kept inside a promised message, ``s_vc_ready`` only with room, the reservation
 fitting its queue, one pop per cycle from a valid head, message starts only with credit and
 only from start beats, no granule sent beyond its credit, the flit held until taken, the
-256-flit window, no flit while ``data_enable`` is low, and an empty tag slot with ``Sec``.
+256-flit window, no flit while ``data_enable`` is low, and an empty tag slot with ``Sec``. For
+cuts they check that a marker is staged only inside a message and carries no granule, that a
+pending cut lies inside the store behind an open granule of its VC, that a second marker waits,
+and that a flit without granules carries a mark.
 
 Verification
 ------------
@@ -178,7 +191,8 @@ returns acknowledgements with long pauses. A credit model frees granules and adv
 for one VC per cycle. The link drops ``data_enable`` at random and re-initializes six times,
 once into peer engine mode. Every flit is de-packed by its descriptors, and every message must
 appear exactly once and in order per VC, with results as VC 2 messages, its cut flag as
-predicted, never beyond the advertised credit and never started with less than 32 granules of
+predicted, every cut ended by a mark in the flit of its last granule or the next one (both
+placements must occur), no data flit without granules or a mark, never beyond the advertised credit and never started with less than 32 granules of
 credit. Sequences must be consecutive and inside the 256-flit window. Event pulses are compared
 cycle by cycle, and ``lost_message`` pulses must equal the messages skipped after each
 re-initialization. A directed case checks the weighted round-robin order, and the run ends with
