@@ -34,6 +34,7 @@ module tb_protocol;
     int vc;
     int granules;
     int ext;
+    bit cut;
   } msg_t;
 
   typedef struct {
@@ -237,6 +238,8 @@ module tb_protocol;
   // Loss control
   int lose_n[int];
   int fwd_count[int];
+  int cut_delivered = 0;
+  int cut_replayed = 0;
   bit lost_ext[int];
   int resend_cycles[int][$];
   bit lose_rev_nak;
@@ -319,9 +322,13 @@ module tb_protocol;
       body.desc[i].valid = 1'b1;
       body.desc[i].vc = lmg_vc_e'(m.vc);
       body.desc[i].som = (i == 0);
-      body.desc[i].eom = (i == m.granules - 1);
+      body.desc[i].eom = (i == m.granules - 1) && !m.cut;
       body.slots[i] = granule_value(m.id, i);
     end
+
+    // A cut message ends with the mark instead of an end of message
+    body.cut.valid = m.cut;
+    body.cut.vc = lmg_vc_e'(m.vc);
     return body;
   endfunction
 
@@ -715,6 +722,7 @@ module tb_protocol;
     if (!offering && src_budget > 0) begin
       offer.vc = (src_vc >= 0) ? src_vc : $urandom_range(0, NumVcs - 1);
       offer.granules = $urandom_range(src_min, src_max);
+      offer.cut = (offer.granules > 1) && ($urandom_range(0, 9) == 0);
       if (credit_room(offer.vc) >= offer.granules) begin
         offer.id = msg_id;
         offering = 1'b1;
@@ -864,7 +872,8 @@ module tb_protocol;
         out_since_reinit[v] += granules;
       end
       if (m_axis_req_b.tlast) begin
-        if (cur_pos[v] != cur_msg[v].granules || m_axis_req_b.tuser[TuserError]) begin
+        if (cur_pos[v] != cur_msg[v].granules || m_axis_req_b.tuser[TuserError] != cur_msg[v].cut)
+        begin
           fail($sformatf(
                "VC %0d: message %0d ends after %0d granules, error %0d",
                v,
@@ -875,6 +884,12 @@ module tb_protocol;
         end
         open_msg[v] = 1'b0;
         delivered++;
+        if (cur_msg[v].cut) begin
+          cut_delivered++;
+          if (fwd_count.exists(cur_msg[v].ext) && fwd_count[cur_msg[v].ext] > 1) begin
+            cut_replayed++;
+          end
+        end
       end
     end
 
@@ -1425,6 +1440,11 @@ module tb_protocol;
     scenario_reinit_skew(1, 43);
     scenario_reinit_skew(0, 4);
     scenario_reinit_skew(0, 43);
+    $display("tb_protocol: %0d cut messages delivered with the error bit, %0d of them from a replayed flit",
+             cut_delivered, cut_replayed);
+    if (cut_replayed == 0) begin
+      $fatal(1, "tb_protocol: no cut mark arrived in a replayed flit");
+    end
     $display("PASS tb_protocol");
     $finish;
   end

@@ -362,6 +362,7 @@ module tb_replay;
       fail("CRC, parity or reserved descriptor bits not zero");
     end
     body.key_slot = flit.header.key_slot;
+    body.cut = flit.cut;
     body.desc = flit.desc;
     body.slots = {flit.slots_high, flit.slots_low};
     if (cur_data) begin

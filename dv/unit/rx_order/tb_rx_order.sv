@@ -139,6 +139,7 @@ module tb_rx_order;
   int msg_sent_cycle[MaxMessages];
   int msg_last_slot[MaxMessages];
   bit msg_cut[MaxMessages];
+  int msg_mark[MaxMessages];
   int next_id = 0;
   int txq[NumVcs][$];
   int expq[NumVcs][$];
@@ -202,6 +203,9 @@ module tb_rx_order;
   int      bubble_permille = 0;
   int      cut_permille = 0;
   int      cut_delivered = 0;
+  int      cut_by_mode              [     3] = '{0, 0, 0};
+  bit      mark_pending = 1'b0;
+  int      mark_vc = 0;
   int      idle_permille = 0;
   bit      backpressure = 1'b0;
   int      phase_target = 0;
@@ -239,6 +243,15 @@ module tb_rx_order;
     bit        found;
     flit = '0;
     used = 0;
+
+    // Send a cut mark left over from the last flit, alone
+    if (mark_pending) begin
+      flit.cut.valid = 1'b1;
+      flit.cut.vc    = lmg_vc_e'(mark_vc);
+      mark_pending   = 1'b0;
+      data           = flit;
+      return 1'b1;
+    end
     for (int s = 0; s < NumSlots; s++) begin
       if (!cur_open) begin
         found = 1'b0;
@@ -250,12 +263,16 @@ module tb_rx_order;
             cur_k    = 0;
             cur_open = 1'b1;
 
-            // Cut a message short when another one follows on its VC
-            if ((msg_len[cur_id] > 1) && (txq[v].size() > 0) && chance(
-                cut_permille
-              ) && !(engine && (v == int'(VcReduction)))) begin
-              msg_cut[cur_id] = 1'b1;
-              msg_len[cur_id] = 1 + ($urandom % (msg_len[cur_id] - 1));
+            // Cut a message short. Mode 0 leaves it to the next start on its VC, mode 1 marks
+            // the cut in the flit of the last granule and mode 2 in the next flit.
+            if ((msg_len[cur_id] > 1) && chance(cut_permille) && !(engine && (v == int'(VcReduction))))
+            begin
+              msg_cut[cur_id]  = 1'b1;
+              msg_len[cur_id]  = 1 + ($urandom % (msg_len[cur_id] - 1));
+              msg_mark[cur_id] = $urandom % 3;
+              if ((msg_mark[cur_id] == 0) && (txq[v].size() == 0)) begin
+                msg_mark[cur_id] = 1 + ($urandom % 2);
+              end
             end
             expq[v].push_back(cur_id);
             send_rr = (v + 1) % NumVcs;
@@ -280,11 +297,23 @@ module tb_rx_order;
         sent[v] = sent[v] + 1'b1;
       end
       cur_k++;
+      used++;
       if (cur_k == msg_len[cur_id]) begin
         msg_last_slot[cur_id] = s;
         cur_open              = 1'b0;
+
+        // A marked cut ends the flit
+        if (msg_cut[cur_id] && (msg_mark[cur_id] == 1)) begin
+          flit.cut.valid = 1'b1;
+          flit.cut.vc    = lmg_vc_e'(v);
+          break;
+        end
+        if (msg_cut[cur_id] && (msg_mark[cur_id] == 2)) begin
+          mark_pending = 1'b1;
+          mark_vc      = v;
+          break;
+        end
       end
-      used++;
     end
     data = flit;
     return used != 0;
@@ -480,6 +509,7 @@ module tb_rx_order;
       limit[v]      = '0;
     end
     cur_open = 1'b0;
+    mark_pending = 1'b0;
     next_seq = '0;
     ack      = '0;
     timer    = 0;
@@ -678,6 +708,7 @@ module tb_rx_order;
                    msg_cut[mon_id]);
           end
           cut_delivered += int'(msg_cut[mon_id]);
+          if (msg_cut[mon_id]) cut_by_mode[msg_mark[mon_id]]++;
           void'(expq[v].pop_front());
           mon_in_msg = 1'b0;
           delivered++;
@@ -954,7 +985,8 @@ module tb_rx_order;
     $display(
       "delivered %0d on m_axis, %0d on red_granules, %0d lost to re-initialization (%0d lost_message pulses)",
       delivered, delivered_red, lost_seen, count_lost);
-    $display("cut messages delivered with the error bit %0d", cut_delivered);
+    $display("cut messages delivered with the error bit %0d: %0d ended by a start, %0d by a mark in the same flit, %0d by a mark in the next flit",
+             cut_delivered, cut_by_mode[0], cut_by_mode[1], cut_by_mode[2]);
     $display("reorder: %0d straight, %0d stored, %0d drained", cov_straight, cov_store, cov_drain);
     for (int v = 0; v < NumVcs; v++) begin
       $display(
@@ -967,6 +999,9 @@ module tb_rx_order;
     if (count_nak == 0) $fatal(1, "no NAK was sent");
     if (delivered_red == 0) $fatal(1, "nothing delivered on red_granules");
     if (cut_delivered == 0) $fatal(1, "no cut message delivered");
+    if ((cut_by_mode[0] == 0) || (cut_by_mode[1] == 0) || (cut_by_mode[2] == 0)) begin
+      $fatal(1, "a way of ending a cut message was not exercised");
+    end
     if ((cov_restore[0] + cov_restore[1] + cov_restore[3]) == 0) begin
       $fatal(1, "no row restored after a re-initialization");
     end

@@ -130,6 +130,9 @@ module tb_tx_pack;
   // Receive side of the model
   bit     rx_open = 0;
   Message rx_msg;
+  int     rx_last_seq = 0;
+  int     mark_same = 0;
+  int     mark_next = 0;
   longint rx_offer = 0;
   int     expected_seq = 0;
   bit     offer_seen = 0;
@@ -397,6 +400,7 @@ module tb_tx_pack;
       end
       if (desc.som) begin
         if (rx_open) begin
+          fail($sformatf("VC %0d message cut without a mark", rx_msg.vc));
           finish_message(rx_msg, 1);
         end
         rx_msg = new;
@@ -409,13 +413,32 @@ module tb_tx_pack;
         fail($sformatf("slot %0d changes VC inside a message", k));
       end
       rx_msg.data.push_back(flit.body.slots[k]);
+      rx_last_seq = int'(flit.seq);
       if (desc.eom) begin
         finish_message(rx_msg, 0);
         rx_open = 0;
       end
     end
-    if (count == 0) begin
-      fail("data flit without granules");
+
+    // A cut mark ends the open message after the last slot, in its last flit or the next
+    if (flit.body.cut.valid) begin
+      if (!rx_open) begin
+        fail("cut mark with no open message");
+      end else if (int'(flit.body.cut.vc) != rx_msg.vc) begin
+        fail($sformatf("cut mark on VC %0d, open message on VC %0d", flit.body.cut.vc, rx_msg.vc));
+      end else begin
+        case ((int'(flit.seq) - rx_last_seq) & (SeqSpace - 1))
+          0: mark_same++;
+          1: mark_next++;
+          default: fail($sformatf("cut mark %0d flits after the last granule",
+                                  (int'(flit.seq) - rx_last_seq) & (SeqSpace - 1)));
+        endcase
+        finish_message(rx_msg, 1);
+        rx_open = 0;
+      end
+    end
+    if (count == 0 && !flit.body.cut.valid) begin
+      fail("data flit without granules or cut mark");
     end
     granules_sent += count;
     flits_sent++;
@@ -1145,8 +1168,13 @@ module tb_tx_pack;
              window_full_cycles, credit_wait_cycles);
     $display("summary: latency %0d cycles idle, throughput %0.3f granules per flit slot on one VC",
              lat_max[0], rate);
+    $display("summary: %0d cut marks in the flit of the last granule, %0d in the next flit",
+             mark_same, mark_next);
     if (keep_count == 0 || over_count == 0 || framing_count == 0 || cut_count == 0) begin
       fail("a stream rule was never exercised");
+    end
+    if (mark_same == 0 || mark_next == 0) begin
+      fail("cut marks were not sent in both placements");
     end
     $display("PASS tb_tx_pack");
     $finish;
