@@ -158,8 +158,14 @@ Test                       What it checks                                       
                            latency against 14 and receive against 22            targets,
                                                                                 review row 4
 ``axis_rules``             TKEEP rounding, over-long cut, cut by start, beat    AXI4-Stream
-                           without start; exact counts, IRQ_STATUS, IRQ pin     rules
-                           and W1C
+                           without start; exact counts, IRQ_STATUS, IRQ pin     rules, cut
+                           and W1C. Every cut must carry a mark in the flit     mark
+                           of its last granule or the next, a replay the
+                           same mark, and its error-marked last beat must
+                           leave ``m_axis`` within 22 cycles in which
+                           ``m_axis`` was idle after that flit's first lane
+                           word arrived. Fails unless cuts occurred and
+                           every one was timed
 ``regs``                   ID, BUILD, SCRATCH, reset values, unmapped           Register map
                            addresses, counters count and clear
 ``idle_gaps``              Messages with idle gaps in both directions; NAK,     Review row 5

@@ -149,6 +149,11 @@ package lmg_tb_pkg;
     bit orphan;
     bit strict;
     longint accept_cycle;
+    bit marked;
+    int mark_lag;
+    longint mark_cycle;
+    bit mark_seen_at_sink;
+    longint mark_sink_busy;
 
     function new();
       id = next_id++;
@@ -551,6 +556,10 @@ package lmg_tb_pkg;
     longint granules[NumStreams];
     bit track_wire;
     lmg_msg wire_msgs[longint unsigned];
+    bit cut_check;
+    int cut_idle_limit;
+    longint cut_checked;
+    longint cut_idle_max;
 
     function int stream(int tile, int port, int vc);
       return (tile * NumPorts + port) * NumVcs + vc;
@@ -598,7 +607,26 @@ package lmg_tb_pkg;
       return $sformatf("length %0d expected %0d", got.size(), want.size());
     endfunction
 
-    function void deliver(int tile, int port, lmg_vc_e vc, granule_q_t g, bit err, longint cyc);
+    // A cut message must leave m_axis within the receive latency of the flit that carries its
+    // mark. Cycles in which m_axis holds TVALID for anything count as busy, not as waiting.
+    function void check_cut_bound(lmg_msg m, longint cyc, longint sink_busy);
+      longint idle;
+      if (!m.marked) begin
+        lmg_tb_log::fail($sformatf("%s delivered with the error bit, but no flit carried its cut mark", m.describe()));
+        return;
+      end
+      idle = 0;
+      if (m.mark_seen_at_sink) idle = (cyc - m.mark_cycle + 1) - (sink_busy - m.mark_sink_busy);
+      if (idle > longint'(cut_idle_limit)) begin
+        lmg_tb_log::fail($sformatf("%s: last beat %0d idle m_axis cycles after its mark arrived, limit %0d",
+                                   m.describe(), idle, cut_idle_limit));
+      end
+      if (idle > cut_idle_max) cut_idle_max = idle;
+      cut_checked++;
+    endfunction
+
+    function void deliver(int tile, int port, lmg_vc_e vc, granule_q_t g, bit err, longint cyc,
+                          longint sink_busy = 0);
       int s;
       s = stream(tile, port, int'(vc));
       progress++;
@@ -624,6 +652,7 @@ package lmg_tb_pkg;
         if (same(g, want) && err == want_err) begin
           void'(expect_q[s].pop_front());
           delivered++;
+          if (cut_check && want_err) check_cut_bound(m, cyc, sink_busy);
           return;
         end
         if (!m.strict) begin
@@ -875,6 +904,8 @@ package lmg_tb_pkg;
     lmg_axis_req_t pending_req;
     longint beats;
     longint messages;
+    longint busy_cycles;
+    lmg_msg mark_watch[$];
 
     function new(int tile_index, int port_index, longint unsigned seed);
       tile = tile_index;
@@ -935,7 +966,7 @@ package lmg_tb_pkg;
       if (req.tlast) begin
         messages++;
         if (probe != null) probe.note_delivery(g[0], first_cycle);
-        sb.deliver(tile, port, vc, g, req.tuser[TuserError], cyc);
+        sb.deliver(tile, port, vc, g, req.tuser[TuserError], cyc, busy_cycles);
         in_msg = 1'b0;
         seen_first = 1'b0;
       end
@@ -943,6 +974,14 @@ package lmg_tb_pkg;
 
     function void step(longint cyc, bit rst_n, lmg_axis_req_t req, output lmg_axis_rsp_t rsp,
                        output logic [NumVcs-1:0] vcr);
+      // Note how busy m_axis has been when the flit with a cut mark reaches this tile
+      while (mark_watch.size() > 0 && mark_watch[0].mark_cycle <= cyc) begin
+        lmg_msg m;
+        m = mark_watch.pop_front();
+        m.mark_seen_at_sink = 1'b1;
+        m.mark_sink_busy = busy_cycles;
+      end
+      if (req.tvalid === 1'b1) busy_cycles++;
       if (!rst_n || quiet) begin
         reset_state();
       end else begin
@@ -1071,6 +1110,16 @@ package lmg_tb_pkg;
     bit wire_open;
     lmg_vc_e wire_vc;
     granule_q_t wire_g;
+    bit cut_watch;
+    lmg_axis_sink peer_sink;
+    int cut_next_seq;
+    bit cut_open[NumVcs];
+    lmg_msg cut_msg[NumVcs];
+    int cut_last_seq[NumVcs];
+    lmg_cut_t cut_sent[int];
+    longint marks[2];
+    longint marks_replayed;
+    longint unmarked_cuts;
 
     function new(int tile_index, int port_index, longint unsigned seed);
       src_tile = tile_index;
@@ -1081,6 +1130,66 @@ package lmg_tb_pkg;
       burst_bytes = 4;
       max_extra = 8;
       ext_top = -1;
+      cut_next_seq = -1;
+    endfunction
+
+    // Follow messages through new data flits and tie each cut mark to the message it ends
+    function void watch_cuts(lmg_flit_t f, logic [FlitBits-1:0] plain, longint c1);
+      int seq;
+      lmg_cut_t mark;
+      seq = int'(f.header.seq);
+      mark = f.cut;
+
+      // A replay carries the mark of its first transmission
+      if (cut_next_seq >= 0 && seq != cut_next_seq) begin
+        if (cut_sent.exists(seq) && cut_sent[seq] != mark) begin
+          lmg_tb_log::fail($sformatf("%s: replay of seq %0d carries cut mark %0h, first sent with %0h",
+                                     name, seq, mark, cut_sent[seq]));
+        end
+        if (mark.valid) marks_replayed++;
+        return;
+      end
+      cut_next_seq = (seq + 1) % (1 << SeqBits);
+      cut_sent[seq] = mark;
+
+      for (int s = 0; s < NumSlots; s++) begin
+        lmg_desc_t d;
+        granule_t g;
+        d = f.desc[s];
+        if (!d.valid) continue;
+        g = flit_slot(plain, s);
+        if (d.som) begin
+          if (cut_open[d.vc] && cut_msg[d.vc] != null && cut_msg[d.vc].is_cut()) unmarked_cuts++;
+          cut_open[d.vc] = 1'b1;
+          cut_msg[d.vc] = null;
+          if (g[127:112] == MsgMagic && sb.wire_msgs.exists(msg_key(g))) cut_msg[d.vc] = sb.wire_msgs[msg_key(g)];
+        end
+        cut_last_seq[d.vc] = seq;
+        if (d.eom) cut_open[d.vc] = 1'b0;
+      end
+      if (!mark.valid) return;
+
+      // The mark ends the open message of its VC, sent in the flit of its last granule or the next
+      if (!cut_open[mark.vc] || cut_msg[mark.vc] == null) begin
+        lmg_tb_log::fail($sformatf("%s: seq %0d carries a cut mark for VC %0d with no known message open",
+                                   name, seq, mark.vc));
+        return;
+      end
+      begin
+        lmg_msg m;
+        int lag;
+        m = cut_msg[mark.vc];
+        lag = (seq - cut_last_seq[mark.vc] + (1 << SeqBits)) % (1 << SeqBits);
+        if (!m.is_cut()) lmg_tb_log::fail($sformatf("%s: seq %0d marks %s as cut", name, seq, m.describe()));
+        if (lag > 1) lmg_tb_log::fail($sformatf("%s: cut mark of %s %0d flits after its last granule", name, m.describe(), lag));
+        else marks[lag]++;
+        m.marked = 1'b1;
+        m.mark_lag = lag;
+        m.mark_cycle = c1 + longint'(delay + extra[0]);
+        if (peer_sink != null) peer_sink.mark_watch.push_back(m);
+        cut_open[mark.vc] = 1'b0;
+        cut_msg[mark.vc] = null;
+      end
     endfunction
 
     // Transmit key of the source tile as software loaded it; a new life restarts the sequence
@@ -1284,6 +1393,7 @@ package lmg_tb_pkg;
       if (h.data && slot_watch) watch_slot(h, c1);
       if (h.data && iv != null) check_sealed(flit, h, plain);
       else plain = flit;
+      if (h.data && cut_watch) watch_cuts(lmg_flit_t'(flit), plain, c1);
       if (h.data && probe != null && probe.enable) begin
         for (int s = 0; s < NumSlots; s++) begin
           lmg_desc_t d;

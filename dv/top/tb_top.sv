@@ -1050,6 +1050,12 @@ module tb_top;
     set_channels(16, 0, 1'b0);
     bring_up(1'b0);
     reg_write(TileA, port_reg(0, RegIrqEnable), 32'h1C);
+
+    // Tie every cut mark on the wire to its message and time the delivery against it
+    sb.track_wire = 1'b1;
+    sb.cut_check = 1'b1;
+    sb.cut_idle_limit = 22;
+    foreach (chan[t, p]) chan[t][p].cut_watch = 1'b1;
     partial = 0;
     overlong = 0;
     cuts = 0;
@@ -1109,6 +1115,19 @@ module tb_top;
     wait_cycles(20);
     if (irq[TileA] !== 1'b0) lmg_tb_log::fail("irq still high after W1C");
     lmg_tb_log::info($sformatf("axis_rules: %0d rounded, %0d overlength, %0d cut, %0d orphan beats counted", partial, overlong, cuts, orphans));
+    lmg_tb_log::info($sformatf("axis_rules: %0d cut messages delivered with the error bit, marks %0d in the flit of the last granule and %0d in the next, at most %0d idle m_axis cycles after the mark arrived (limit %0d)",
+                               sb.cut_checked, chan[TileA][0].marks[0], chan[TileA][0].marks[1], sb.cut_idle_max,
+                               sb.cut_idle_limit));
+    if (cuts == 0) lmg_tb_log::fail("axis_rules: no message was cut");
+    if (sb.cut_checked != longint'(cuts)) begin
+      lmg_tb_log::fail($sformatf("axis_rules: %0d cut messages timed against their mark, %0d cut", sb.cut_checked, cuts));
+    end
+    if (chan[TileA][0].marks[0] + chan[TileA][0].marks[1] != longint'(cuts)) begin
+      lmg_tb_log::fail($sformatf("axis_rules: %0d cut marks on the wire, %0d cuts", chan[TileA][0].marks[0] + chan[TileA][0].marks[1], cuts));
+    end
+    if (chan[TileA][0].unmarked_cuts != 0) begin
+      lmg_tb_log::fail($sformatf("axis_rules: %0d cut messages followed on their VC without a mark", chan[TileA][0].unmarked_cuts));
+    end
     finish_test();
   endtask
 
@@ -2090,6 +2109,9 @@ module tb_top;
         chan[t][p].sb = sb;
         if (TbCfg.EnableSec) chan[t][p].iv = iv;
       end
+    end
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) chan[t][p].peer_sink = snk[1-t][p];
     end
     for (int p = 0; p < NumPorts; p++) accel[p] = new(p, red, seed * 4000 + longint'(p));
     apb[TileA] = new(apb_a, TileA);
