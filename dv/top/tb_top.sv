@@ -1073,16 +1073,17 @@ module tb_top;
           overlong++;
         end
         3: begin
-          if (m.full_beats() > 1) begin
-            m.cut_beats = test_rng.range(1, m.full_beats() - 1);
-            cuts++;
-          end
+          m = src[TileA][0].data_message(lmg_vc_e'(i % NumVcs), int'(test_rng.range(9, 32)));
+          m.cut_beats = test_rng.range(1, m.full_beats() - 1);
+          cuts++;
         end
         default: ;
       endcase
       src[TileA][0].queue_message(m);
       src[TileA][0].gen_remaining = 0;
-      wait_cycles(4);
+
+      // Queue the message after a cut one at once, so that some cuts reach a backlogged packer
+      if (i % 5 != 3) wait_cycles(4);
     end
     wait_drain(50000);
 
