@@ -15,7 +15,11 @@ Missed targets and failing tests
   slots without arriving data, so under full load it shrinks the 256-flit window. No attempt to
   change this has been made yet.
 * Security build: in ``axis_rules`` a message cut by a start beat is never delivered, and the
-  cycle watchdog ends the test. The default and link builds deliver it with the error bit.
+  cycle watchdog ends the test. The transmit path of the security unit rebuilds the flit body
+  from the descriptors and slots and authenticates flit bits 118 to 127 as zero, so the cut
+  mark is lost there and the receiver closes a cut message only at the next start on its VC or
+  at 32 granules. The default and link builds carry the mark. The security build has not been
+  run since the mark was added.
 
 Features not built yet
 ----------------------
@@ -77,9 +81,6 @@ Weaknesses found by reasoning or probes
   ``dv/verilate.sh`` verilates first, which Verilator does one block at a time, and only then
   compiles in parallel.
 
-* A message cut at ``s_axis`` by a start beat travels without an end-of-message descriptor. The
-  receiver closes it with the error bit only when the next message of the same VC starts or the
-  message reaches 32 granules, so its delivery can be late.
 * Messages held in the reorder RAM when a link is re-initialized are dropped without a
   ``lost_message`` count.
 * ``reset_credit_hold_a`` and ``reset_credit_hold_b`` print ``lost_message`` but do not compare
