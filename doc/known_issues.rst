@@ -13,7 +13,13 @@ Missed targets and failing tests
   93.2% in the security build (``make top-run-goodput TOP_CFG=sec``). One VC at full rate
   reaches 98.8% in both. A backlog in the reorder RAM after a replay hole drains only in
   slots without arriving data, so under full load it shrinks the 256-flit window. No attempt to
-  change this has been made yet.
+  change this has been made yet. The test prints where the cycles of each 20,000-cycle window
+  go (link build, seed 1). On mixed VCs at 1e-2, 100 data flits were destroyed, the reorder RAM
+  held flits in every cycle with ``top - release`` at 165 flits on average and 256 at most, the
+  sender was window-full (256 unacknowledged) for 1,023 cycles and the reorder head waited on a
+  hole for 1,382. No message waited for credit, and ``m_axis`` was idle with a complete message
+  for 97 cycles. On one VC at 1e-2, ``top - release`` stayed near 36 flits and the window never
+  filled. The window stall accounts for most of the 6.2% that mixed traffic loses.
 * Security build: in ``axis_rules`` a message cut by a start beat is never delivered, and the
   cycle watchdog ends the test. The transmit path of the security unit rebuilds the flit body
   from the descriptors and slots and authenticates flit bits 118 to 127 as zero, so the cut

@@ -272,6 +272,84 @@ module tb_top;
     end
   end
 
+  // Goodput probes of every port: tile A sends, tile B receives
+  logic [NumPorts-1:0] probe_hole_wait;
+  logic [NumPorts-1:0] probe_backlog;
+  logic [NumPorts-1:0][SeqBits-1:0] probe_depth;
+  logic [NumPorts-1:0] probe_window_full;
+  logic [NumPorts-1:0][NumVcs-1:0] probe_start_ok;
+  logic [NumPorts-1:0][NumVcs-1:0] probe_queued;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_goodput_probe
+    assign probe_hole_wait[p] = u_tile_b.g_port[p].u_port.u_rx_order.release_seq !=
+                                u_tile_b.g_port[p].u_port.u_rx_order.top_seq &&
+                                !u_tile_b.g_port[p].u_port.u_rx_order.u_reorder.release_held;
+    assign probe_backlog[p] = u_tile_b.g_port[p].u_port.u_rx_order.u_reorder.held_q != '0;
+    assign probe_depth[p] = u_tile_b.g_port[p].u_port.u_rx_order.top_seq -
+                            u_tile_b.g_port[p].u_port.u_rx_order.release_seq;
+    assign probe_window_full[p] = !u_tile_a.g_port[p].u_port.u_tx_pack.u_gearbox.window_open;
+    assign probe_start_ok[p] = u_tile_a.g_port[p].u_port.u_tx_pack.start_ok;
+    assign probe_queued[p] = u_tile_a.g_port[p].u_port.u_tx_pack.head_valid[NumVcs-1:0];
+  end
+
+  // Count, per port, the cycles of a measurement window lost to each cause
+  bit gp_count;
+  longint gp_cycles;
+  longint gp_hole[NumPorts];
+  longint gp_backlog[NumPorts];
+  longint gp_depth_sum[NumPorts];
+  int gp_depth_max[NumPorts];
+  longint gp_destroyed;
+  longint gp_window_full[NumPorts];
+  longint gp_credit_wait[NumPorts][NumVcs];
+  longint gp_idle_complete[NumPorts];
+
+  always @(posedge clk) begin : goodput_probe
+    if (tb_ready && gp_count) begin
+      gp_cycles++;
+      for (int p = 0; p < NumPorts; p++) begin
+        bit complete;
+        if (probe_hole_wait[p]) gp_hole[p]++;
+        if (probe_backlog[p]) gp_backlog[p]++;
+        gp_depth_sum[p] += longint'(probe_depth[p]);
+        if (int'(probe_depth[p]) > gp_depth_max[p]) gp_depth_max[p] = int'(probe_depth[p]);
+        if (probe_window_full[p]) gp_window_full[p]++;
+        complete = 1'b0;
+        for (int v = 0; v < NumVcs; v++) begin
+          if (probe_queued[p][v] && !probe_start_ok[p][v]) gp_credit_wait[p][v]++;
+          if (probe_complete[TileB][p][v] != '0) complete = 1'b1;
+        end
+        if (complete && m_axis_req[TileB][p].tvalid !== 1'b1) gp_idle_complete[p]++;
+      end
+    end
+  end
+
+  function automatic void goodput_probe_clear();
+    gp_cycles = 0;
+    gp_destroyed = chan[TileA][0].destroyed_data;
+    for (int p = 0; p < NumPorts; p++) begin
+      gp_hole[p] = 0;
+      gp_backlog[p] = 0;
+      gp_depth_sum[p] = 0;
+      gp_depth_max[p] = 0;
+      gp_window_full[p] = 0;
+      gp_idle_complete[p] = 0;
+      for (int v = 0; v < NumVcs; v++) gp_credit_wait[p][v] = 0;
+    end
+  endfunction
+
+  function automatic void goodput_probe_report(string what);
+    lmg_tb_log::info($sformatf("goodput %s: %0d data flits destroyed A->B port 0 in the window", what,
+                               chan[TileA][0].destroyed_data - gp_destroyed));
+    for (int p = 0; p < NumPorts; p++) begin
+      lmg_tb_log::info($sformatf("goodput %s port %0d over %0d cycles: reorder head on a hole %0d, reorder holds flits %0d, top - release mean %0.1f max %0d flits, window full %0d, message waiting for credit on VC 0..3 %0d %0d %0d %0d, m_axis idle with a complete message %0d",
+                                 what, p, gp_cycles, gp_hole[p], gp_backlog[p],
+                                 gp_cycles > 0 ? real'(gp_depth_sum[p]) / real'(gp_cycles) : 0.0, gp_depth_max[p], gp_window_full[p],
+                                 gp_credit_wait[p][0], gp_credit_wait[p][1], gp_credit_wait[p][2], gp_credit_wait[p][3],
+                                 gp_idle_complete[p]));
+    end
+  endfunction
+
   // Credit bounds while credit_watch is set: no gated credit and no receive buffer above the
   // buffer size, and while both ends are active, the sender's credit plus what the receiver
   // holds never exceeds it. Granules in flight count in neither, so the sum can only be lower.
@@ -1322,7 +1400,10 @@ module tb_top;
     total_before = 0;
     for (int v = 0; v < NumVcs; v++) total_before += sb.granules[sb.stream(t, p, v)];
     start = cycle;
+    goodput_probe_clear();
+    gp_count = 1'b1;
     wait_cycles(window);
+    gp_count = 1'b0;
     total_after = 0;
     for (int v = 0; v < NumVcs; v++) total_after += sb.granules[sb.stream(t, p, v)];
     rate = real'(total_after - total_before) / real'(cycle - start);
@@ -1345,9 +1426,11 @@ module tb_top;
       src[TileA][0].gen_depth = 4;
       all_faults(0);
       measure_granules(TileB, 0, 2000, window, clean);
+      goodput_probe_report(mixed ? "mixed VCs error-free" : "one VC error-free");
       chan[TileA][0].flit_error_ppm = 10000;
       chan[TileB][0].flit_error_ppm = 10000;
       measure_granules(TileB, 0, 2000, window, noisy);
+      goodput_probe_report(mixed ? "mixed VCs at 1e-2" : "one VC at 1e-2");
       all_faults(0);
       ratio = clean > 0 ? noisy / clean : 0.0;
       lmg_tb_log::info($sformatf("goodput %s: error-free %0.2f granules/cycle (%0.1f bytes), at 1e-2 %0.2f, ratio %0.3f (target at least 0.95)",
