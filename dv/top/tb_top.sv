@@ -1204,6 +1204,9 @@ module tb_top;
     if (chan[TileA][0].marks[0] + chan[TileA][0].marks[1] != longint'(cuts)) begin
       lmg_tb_log::fail($sformatf("axis_rules: %0d cut marks on the wire, %0d cuts", chan[TileA][0].marks[0] + chan[TileA][0].marks[1], cuts));
     end
+    if (chan[TileA][0].marks[0] == 0 || chan[TileA][0].marks[1] == 0) begin
+      lmg_tb_log::fail("axis_rules: cut marks were not sent in both places");
+    end
     if (chan[TileA][0].unmarked_cuts != 0) begin
       lmg_tb_log::fail($sformatf("axis_rules: %0d cut messages followed on their VC without a mark", chan[TileA][0].unmarked_cuts));
     end
