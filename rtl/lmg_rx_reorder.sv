@@ -104,6 +104,7 @@ module lmg_rx_reorder
   always_comb begin
     body          = '0;
     body.key_slot = header.key_slot;
+    body.cut      = flit.cut;
     body.desc     = flit.desc;
     body.slots    = {flit.slots_high, flit.slots_low};
   end

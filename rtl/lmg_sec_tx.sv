@@ -117,7 +117,8 @@ module lmg_sec_tx
   assign tx_in_ready = head_hit && !flush && !first_valid_q && (!second_valid_q || tx_out_ready);
   assign go          = tx_in.valid && tx_in_ready;
   assign move        = first_valid_q && (!second_valid_q || tx_out_ready);
-  assign in_desc     = (DescBytes * 8)'(tx_in.body.desc);
+  // Flit bytes 6 to 15 as sent: descriptors, cut mark and zero reserved bits
+  assign in_desc     = (DescBytes * 8)'({tx_in.body.cut, tx_in.body.desc});
 
   always_comb begin
     accept_stage       = '0;
@@ -243,6 +244,7 @@ module lmg_sec_tx
     tx_out.seq           = second_q.seq;
     tx_out.body.key_slot = second_q.slot;
     tx_out.body.desc     = second_q.desc[DescFieldBits-1:0];
+    tx_out.body.cut      = second_q.desc[DescFieldBits+:$bits(lmg_cut_t)];
     for (int s = 0; s < DataSlots; s++) tx_out.body.slots[s] = second_q.cipher[s];
     tx_out.body.slots[TagSlot] = gf_order(hash) ^ second_q.tag_mask;
   end
