@@ -281,12 +281,12 @@ module tb_top;
   logic [NumPorts-1:0][NumVcs-1:0] probe_queued;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_goodput_probe
-    assign probe_hole_wait[p] = u_tile_b.g_port[p].u_port.u_rx_order.release_seq !=
-                                u_tile_b.g_port[p].u_port.u_rx_order.top_seq &&
-                                !u_tile_b.g_port[p].u_port.u_rx_order.u_reorder.release_held;
+    assign probe_hole_wait[p] = u_tile_b.g_port[p].u_port.u_rx_order.u_reorder.read_q !=
+                                u_tile_b.g_port[p].u_port.u_rx_order.u_reorder.top_q &&
+                                !u_tile_b.g_port[p].u_port.u_rx_order.u_reorder.read_held;
     assign probe_backlog[p] = u_tile_b.g_port[p].u_port.u_rx_order.u_reorder.held_q != '0;
-    assign probe_depth[p] = u_tile_b.g_port[p].u_port.u_rx_order.top_seq -
-                            u_tile_b.g_port[p].u_port.u_rx_order.release_seq;
+    assign probe_depth[p] = u_tile_b.g_port[p].u_port.u_rx_order.u_reorder.top_q -
+                            u_tile_b.g_port[p].u_port.u_rx_order.u_reorder.release_q;
     assign probe_window_full[p] = !u_tile_a.g_port[p].u_port.u_tx_pack.u_gearbox.window_open;
     assign probe_start_ok[p] = u_tile_a.g_port[p].u_port.u_tx_pack.start_ok;
     assign probe_queued[p] = u_tile_a.g_port[p].u_port.u_tx_pack.head_valid[NumVcs-1:0];
