@@ -135,6 +135,7 @@ synth-units: $(addprefix synth-,$(SYN_UNITS))
 synth-%:
 	$(ORFS) DESIGN_NAME=$* synth
 	$(ORFS) DESIGN_NAME=$* RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run
+	python3 syn/check_timing.py $* $(BUILD)/syn/reports/asap7/$*/$(or $(FLOW_VARIANT),base)/synth_timing.rpt
 
 # Layout per unit, then setup, hold and router DRC at both corners
 pnr: $(addprefix pnr-,$(PNR_UNITS))

@@ -21,6 +21,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
+# Keep the units of the tile as modules, so that cells and area are reported per unit
+ifeq ($(DESIGN_NAME),lmg_tile)
+export SYNTH_HIERARCHICAL = 1
+endif
+
 # Corners
 export CORNER       = WC
 export CORNERS      = WC BC
@@ -40,4 +45,5 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
 
-export NUM_CORES := $(shell nproc)
+# At most three threads, because the whole tile shares the machine with other jobs
+export NUM_CORES ?= 3

@@ -29,8 +29,12 @@ foreach corner $::env(CORNERS) {
   set setup_tns [sta::total_negative_slack -scene $corner -max]
   set hold_ws [sta::worst_slack -scene $corner -min]
   set hold_tns [sta::total_negative_slack -scene $corner -min]
-  puts [format "timing: %s %s %s setup WNS %.1f TNS %.1f hold WNS %.1f TNS %.1f ps" \
+  set line [format "timing: %s %s %s setup WNS %.1f TNS %.1f hold WNS %.1f TNS %.1f ps" \
     $design $stage $corner $setup_ws $setup_tns $hold_ws $hold_tns]
+  puts $line
+  set out [open $report a]
+  puts $out $line
+  close $out
   if {$setup_ws < 0 || $hold_ws < 0} {
     set failed 1
   }
@@ -40,6 +44,137 @@ foreach corner $::env(CORNERS) {
   report_checks -scenes $corner -path_delay min -fields {fanout cap slew} -digits 1 >> $report
 }
 report_design_area >> $report
+
+# Units of the tile, most specific first, as instance paths without generate indices
+if {$design eq "lmg_tile"} {
+  set port g_port.u_port
+  set ctx g_red.u_red_engine.u_ctx
+  set units [list \
+    lmg_tx_ingress     $port.u_tx_pack.u_ingress \
+    lmg_tx_result      $port.u_tx_pack.u_result \
+    lmg_tx_credit      $port.u_tx_pack.u_credit \
+    lmg_tx_arbiter     $port.u_tx_pack.u_arbiter \
+    lmg_tx_gearbox     $port.u_tx_pack.u_gearbox \
+    lmg_tx_pack        $port.u_tx_pack \
+    lmg_replay         $port.u_replay \
+    lmg_crc_gen        $port.u_crc_gen \
+    lmg_fec_enc        $port.u_fec_enc \
+    lmg_phy_adapt      $port.u_phy_adapt \
+    lmg_lsm            $port.u_lsm \
+    lmg_fec_dec        $port.u_fec_dec \
+    lmg_crc_chk        $port.u_crc_chk \
+    lmg_rx_reorder     $port.u_rx_order.u_reorder \
+    lmg_rx_unpack      $port.u_rx_order.u_unpack \
+    lmg_rx_buffer      $port.u_rx_order.g_vc.u_buffer \
+    lmg_rx_deliver     $port.u_rx_order.u_deliver \
+    lmg_rx_order       $port.u_rx_order \
+    lmg_port           $port \
+    lmg_red_regs       $ctx.u_regs \
+    lmg_red_ctx_table  $ctx.u_table \
+    lmg_red_gate       $ctx.u_gate \
+    lmg_red_stage_ram  $ctx.g_port.u_stage_ram \
+    lmg_red_ctx        $ctx \
+    lmg_red_alu        g_red.u_red_engine.u_alu \
+    lmg_red_out        g_red.u_red_engine.u_out \
+    lmg_red_engine     g_red.u_red_engine \
+    lmg_regs           u_regs \
+    lmg_apb_bridge     u_apb_bridge \
+  ]
+} elseif {$design eq "lmg_red_ctx"} {
+  set units [list \
+    lmg_red_regs       u_regs \
+    lmg_red_ctx_table  u_table \
+    lmg_red_gate       u_gate \
+    lmg_red_stage_ram  g_port.u_stage_ram \
+  ]
+} else {
+  set units {}
+}
+lappend units "$design (other)" ""
+
+# Name the unit of an instance path
+proc unit_of {name} {
+  regsub -all {\\} $name {} name
+  regsub -all {\[[0-9]+\]} [string map {/ .} $name] {} name
+  foreach {unit prefix} $::units {
+    if {$prefix eq "" || [string match "$prefix.*" $name]} {
+      return $unit
+    }
+  }
+}
+
+# Cells, area and macros of each unit
+foreach {unit prefix} $units {
+  dict set cells $unit 0
+  dict set area $unit 0.0
+  dict set macros $unit {}
+}
+set dbu [expr {double([[ord::get_db_block] getDbUnitsPerMicron])}]
+foreach inst [[ord::get_db_block] getInsts] {
+  set unit [unit_of [$inst getName]]
+  set master [$inst getMaster]
+  dict incr cells $unit
+  dict set area $unit [expr {[dict get $area $unit] + [$master getArea] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    dict lappend macros $unit [$master getName]
+  }
+}
+
+# Worst path into each unit at the slow corner, by the cell of its endpoint
+set corner [lindex $::env(CORNERS) 0]
+foreach {unit prefix} $units {
+  dict set endpoints $unit {}
+}
+set macro_cells [get_cells -quiet -filter "ref_name =~ fakeram*" *]
+set macro_pins [get_pins -quiet -filter "direction == input" -of_objects $macro_cells]
+foreach pin [concat [all_registers -data_pins] $macro_pins] {
+  set name [get_full_name $pin]
+  dict lappend endpoints [unit_of [string range $name 0 [string last / $name]-1]] $pin
+}
+dict lappend endpoints "$design (other)" {*}[all_outputs]
+
+set out [open $report a]
+puts $out "\n== Units at $corner (cells, area in um2, macros, worst setup slack in ps, path)"
+foreach {unit prefix} $units {
+  set unit_macros [dict get $macros $unit]
+  set path_text "none"
+  set slack "none"
+  if {[llength [dict get $endpoints $unit]] > 0} {
+    set path [lindex [find_timing_paths -scenes $corner -path_delay max \
+      -to [dict get $endpoints $unit] -group_path_count 1 -endpoint_path_count 1] 0]
+    if {$path ne ""} {
+      set slack [format %.1f [get_property $path slack]]
+      set path_text "[get_full_name [get_property $path startpoint]] ->\
+        [get_full_name [get_property $path endpoint]]"
+    }
+  }
+  puts $out [format "unit: %s cells %d area %.1f macros %d slack %s path %s" $unit \
+    [dict get $cells $unit] [dict get $area $unit] [llength $unit_macros] $slack $path_text]
+}
+
+puts $out "\n== Macros"
+set macro_count {}
+foreach {unit prefix} $units {
+  foreach macro [dict get $macros $unit] {
+    dict incr macro_count $macro
+  }
+}
+dict for {macro count} $macro_count {
+  puts $out "macro: $macro $count"
+}
+puts $out "macros: [::tcl::mathop::+ 0 {*}[dict values $macro_count]]"
+
+puts $out "\n== Worst path of each unit at $corner"
+foreach {unit prefix} $units {
+  if {[llength [dict get $endpoints $unit]] > 0} {
+    puts $out "\n-- $unit"
+    close $out
+    report_checks -scenes $corner -path_delay max -to [dict get $endpoints $unit] \
+      -fields {fanout cap slew} -digits 1 >> $report
+    set out [open $report a]
+  }
+}
+close $out
 
 # Routed designs must also be complete and free of router DRC violations
 if {$stage ne "synth"} {

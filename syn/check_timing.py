@@ -1,0 +1,84 @@
+#!/usr/bin/env python3
+"""Check and summarize the timing report of one synthesized design."""
+import re
+import sys
+
+TILE_UNITS = [
+    "lmg_tx_ingress", "lmg_tx_result", "lmg_tx_credit", "lmg_tx_arbiter", "lmg_tx_gearbox",
+    "lmg_tx_pack", "lmg_replay", "lmg_crc_gen", "lmg_fec_enc", "lmg_phy_adapt", "lmg_lsm",
+    "lmg_fec_dec", "lmg_crc_chk", "lmg_rx_reorder", "lmg_rx_unpack", "lmg_rx_buffer",
+    "lmg_rx_deliver", "lmg_rx_order", "lmg_port", "lmg_red_regs", "lmg_red_ctx_table",
+    "lmg_red_gate", "lmg_red_stage_ram", "lmg_red_ctx", "lmg_red_alu", "lmg_red_out",
+    "lmg_red_engine", "lmg_regs", "lmg_apb_bridge", "lmg_tile (other)",
+]
+SECTIONS = ["== Units at ", "== Macros", "== Worst path of each unit at "]
+CORNERS = ["WC", "BC"]
+NUMBER = r"(-?[0-9.]+)"
+
+
+def fail(message):
+    print(f"check_timing: FAILED: {message}")
+    sys.exit(1)
+
+
+def main():
+    if len(sys.argv) != 3:
+        fail("usage: check_timing.py DESIGN REPORT")
+    design, path = sys.argv[1], sys.argv[2]
+    try:
+        with open(path, encoding="utf-8") as report:
+            lines = report.read().splitlines()
+    except OSError as error:
+        fail(f"no report: {error}")
+    print(f"check_timing: reading {path}")
+
+    # Corner summaries
+    for corner in CORNERS:
+        pattern = (rf"timing: {re.escape(design)} synth {corner} setup WNS {NUMBER} "
+                   rf"TNS {NUMBER} hold WNS {NUMBER} TNS {NUMBER} ps$")
+        found = [m for m in (re.match(pattern, line) for line in lines) if m]
+        if len(found) != 1:
+            fail(f"no single summary line for corner {corner}")
+        print(f"check_timing: {corner} setup WNS {found[0][1]} ps TNS {found[0][2]} ps")
+
+    # Sections
+    for section in SECTIONS:
+        if not any(line.startswith(section) for line in lines):
+            fail(f"section '{section.strip()}' missing")
+
+    # Units
+    expected = TILE_UNITS if design == "lmg_tile" else [f"{design} (other)"]
+    unit_pattern = (rf"unit: (.+) cells (\d+) area {NUMBER} macros (\d+) "
+                    rf"slack (-?[0-9.]+|none) path (.+)$")
+    units = {}
+    for line in lines:
+        if line.startswith("unit: "):
+            match = re.match(unit_pattern, line)
+            if not match:
+                fail(f"unparsed line: {line}")
+            units[match[1]] = match
+    for unit in expected:
+        if unit not in units:
+            fail(f"unit {unit} missing")
+    for unit, match in units.items():
+        if int(match[2]) > 0 and match[5] == "none":
+            fail(f"unit {unit} has cells but no timed path")
+        print(f"check_timing: {unit:20} cells {match[2]:>8} area {float(match[3]):>10.1f} "
+              f"macros {match[4]:>3} slack {match[5]:>8}  {match[6]}")
+        paths_header = f"-- {unit}"
+        if match[5] != "none" and paths_header not in lines:
+            fail(f"no full path for unit {unit}")
+
+    # Macros
+    totals = [line for line in lines if line.startswith("macros: ")]
+    if len(totals) != 1:
+        fail("no macro total")
+    for line in lines:
+        if line.startswith("macro: "):
+            print(f"check_timing: {line}")
+    print(f"check_timing: {totals[0]}")
+    print("check_timing: report complete")
+
+
+if __name__ == "__main__":
+    main()
