@@ -67,8 +67,9 @@ package lmg_phy_pkg;
     logic [NumLanes-1:0][SkewBits-1:0] skew;
   } lmg_phy_status_t;
 
-  // CRC-32 (reflected 0xEDB88320, init and final XOR all ones) over bytes 0 to 27
-  function automatic logic [TrainCrcBits-1:0] train_crc(input logic [TrainCoveredBits-1:0] data);
+  // CRC-32 (reflected 0xEDB88320, init and final XOR all ones) over bytes 0 to 27, bit by bit
+  function automatic logic [TrainCrcBits-1:0] train_crc_serial(
+      input logic [TrainCoveredBits-1:0] data);
     logic [TrainCrcBits-1:0] crc;
     crc = '1;
     for (int unsigned i = 0; i < TrainCoveredBits; i++) begin
@@ -79,6 +80,34 @@ package lmg_phy_pkg;
       end
     end
     return ~crc;
+  endfunction
+
+  typedef logic [TrainCrcBits-1:0][TrainCoveredBits-1:0] lmg_train_crc_masks_t;
+
+  // Data bits that flip each CRC bit, taken from the serial form at elaboration
+  function automatic lmg_train_crc_masks_t train_crc_masks();
+    lmg_train_crc_masks_t    masks;
+    logic [TrainCrcBits-1:0] flips;
+    for (int unsigned i = 0; i < TrainCoveredBits; i++) begin
+      flips = train_crc_serial(TrainCoveredBits'(1) << i) ^ train_crc_serial('0);
+      for (int unsigned k = 0; k < TrainCrcBits; k++) begin
+        masks[k][i] = flips[k];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [TrainCrcBits-1:0] TrainCrcZero = train_crc_serial('0);
+  localparam lmg_train_crc_masks_t TrainCrcMasks = train_crc_masks();
+
+  // The CRC is affine in the data. Each bit is therefore formed as one balanced XOR tree,
+  // because the serial form maps to a chain about 60 gates deep.
+  function automatic logic [TrainCrcBits-1:0] train_crc(input logic [TrainCoveredBits-1:0] data);
+    logic [TrainCrcBits-1:0] crc;
+    for (int unsigned k = 0; k < TrainCrcBits; k++) begin
+      crc[k] = TrainCrcZero[k] ^ (^(data & TrainCrcMasks[k]));
+    end
+    return crc;
   endfunction
 
   // Build the training word of one lane
