@@ -40,10 +40,13 @@ Features not built yet
   cycles, too few to fill 8 entries. ``make formal`` runs it under a 120 s time-out and reports
   it as known. Its no-overflow and no-duplicate-insert contract is proved inside
   ``replay_keep``.
-* ``make synth`` of the whole tile has not completed. Units synthesized and timed at 480 MHz
-  on ASAP7 (``lmg_crc``, ``lmg_fec`` encoder, ``lmg_replay``) meet setup at both corners. The
-  others are pipelined by design and not yet measured. ``make pnr`` has not reached a routed
-  layout.
+* ``make synth`` of the whole tile has not completed. It was stopped in technology mapping at
+  9.3 GB after 49 minutes, so the tile has no slack, area or macro figure. Of the units,
+  ``lmg_tx_pack``, ``lmg_replay``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker,
+  ``lmg_phy_adapt`` and ``lmg_red_out`` meet setup at both corners after synthesis (``make
+  synth-UNIT``). ``lmg_sec``, ``lmg_red_alu`` and ``lmg_red_ctx`` did not finish synthesis and
+  ``lmg_rx_order`` was not run, so their timing is not known. ``make pnr`` has not reached a
+  routed layout.
 * Gate-level simulation of the synthesized netlist in Icarus is not set up.
 
 Weaknesses found by reasoning or probes

@@ -32,6 +32,14 @@ flow's own variables, for example::
    make synth-lmg_fec FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"
    make synth-lmg_crc FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"
 
+``make synth`` keeps every unit of the tile above 1,000 NAND2 equivalents as its own module
+(``SYNTH_HIERARCHICAL``), so that the report can give the cells and area of each unit. Note
+that synthesis does not optimize across a kept module boundary, so the tile's slack after
+synthesis is pessimistic where a path crosses one. ``lmg_replay`` run alone shows the size of
+the effect: its worst setup slack at WC is 96.5 ps flat and -446.0 ps with ``lmg_replay_nak_queue``
+kept as a module, on the same RTL (``make synth-lmg_replay`` and ``make synth-lmg_replay
+SYNTH_HIERARCHICAL=1 FLOW_VARIANT=hier``). A run uses at most three threads (``NUM_CORES``).
+
 A run reads the RTL through the file list of the build that holds the unit (``lmg_sec`` and
 its submodules from ``rtl/lmg_sec.f``, every other unit from ``rtl/lmg_default.f``), so the
 unit is elaborated exactly as in the tile, with its default parameters. To lay out a frozen
@@ -47,6 +55,14 @@ stage because the reset nets are buffered only at placement, and the flow times 
 then on. Hold slack after synthesis is given for information only, because hold buffers are
 added after clock tree synthesis. The full paths are in
 ``build/syn/reports/asap7/DESIGN/VARIANT/synth_timing.rpt``.
+
+The same report lists every unit with its cells, area, macros and the slack, start point and
+end point of its worst setup path at WC, followed by the macros by shape and the full worst
+path of each unit. A path belongs to the unit that holds its end point, and the units of
+``lmg_port`` are summed over the four ports. ``syn/check_timing.py`` reads the report after
+every ``make synth`` and ``make synth-UNIT`` and fails when the report, the summary of a
+corner, a section or a unit of the tile is missing, or when a unit line does not parse. It
+prints the figures of each unit.
 
 After routing, ``make pnr-UNIT`` runs the same script on the final database with the
 extracted parasitics and propagated clocks. It fails when any corner has negative setup or
@@ -132,51 +148,68 @@ routed netlist.
 Results
 -------
 
-The figures below were measured with ``make synth-UNIT`` (flow synthesis and
-``syn/timing.tcl`` after synthesis) on a copy of the RTL taken before the latest changes to
-``lmg_replay`` and ``lmg_rx_reorder``, so rerun them after such changes. Cells include the
-macros, and area is the Liberty cell area including the macros. Slack is in picoseconds. No
-unit measured here has negative setup slack after synthesis.
+The figures below were measured on the current RTL with ``make synth-UNIT`` (flow synthesis,
+``syn/timing.tcl`` and ``syn/check_timing.py``), each unit flat unless said otherwise. Cells
+include the macros, and area is taken from the cell and macro outlines. Slack is the worst
+setup slack in picoseconds. No unit listed has negative total slack at WC except where shown.
 
-=================== ======= ====== ========== ============ ============ ==========
-Unit                Cells   Macros Area (um2) Setup WC     Setup BC     Hold BC
-=================== ======= ====== ========== ============ ============ ==========
-``lmg_crc``         31,288  0      4,524      801.2        1,139.1      27.2
-``lmg_fec``         10,559  0      1,774      992.6        1,234.7      27.2
-``lmg_replay``      14,128  8      24,230     136.4        670.2        27.2
-=================== ======= ====== ========== ============ ============ ==========
+=============================== ======= ====== ========== ========== ========== ==========
+Unit (make target)              Cells   Macros Area (um2) Setup WC   TNS WC     Setup BC
+=============================== ======= ====== ========== ========== ========== ==========
+``lmg_tx_pack``                 296,898 0      38,179     229.3      0          735.3
+``lmg_replay``                  14,217  8      24,587     96.5       0          643.8
+``lmg_replay`` (hierarchical)   14,404  8      24,582     -446.0     -41,490.6  537.3
+``lmg_fec`` (decoder)           45,844  0      7,083      655.0      0          1,071.2
+``lmg_crc`` (checker)           40,223  0      6,189      798.6      0          1,136.4
+``lmg_phy_adapt``               60,792  0      9,218      979.5      0          1,227.7
+``lmg_red_out``                 17,617  0      2,730      443.3      0          651.0
+=============================== ======= ====== ========== ========== ========== ==========
 
-``lmg_crc`` and ``lmg_fec`` were synthesized with their default parameters, which select
-the transmit half (generator and encoder). The worst paths are these:
+The decoder and checker were run with ``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"``
+and ``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"``. The hierarchical ``lmg_replay`` row
+keeps ``lmg_replay_nak_queue`` as a module, as ``make synth`` does in the tile.
 
-=================== ===============================================================
-Unit                Worst setup path at WC
-=================== ===============================================================
-``lmg_crc``         Input ``in_half`` through the first stage of the CRC XOR tree to
-                    ``s1_partial`` (15 cells)
-``lmg_fec``         Input ``in_half`` through the parity XOR tree to
-                    ``g_encode.s1_remainder`` (10 cells)
-``lmg_replay``      Input ``rx_ctl`` through ACK and NAK decoding, the NAK queue
-                    pick and the replay select to ``ce_in`` of the eight replay RAM
-                    macros (25 cells, ending on a net with fanout 8 and a 290 ps slew)
-=================== ===============================================================
+=============================== ===============================================================
+Unit                            Worst setup path at WC
+=============================== ===============================================================
+``lmg_tx_pack``                 Input ``ack_point`` to ``u_credit.start_ok_q``
+``lmg_replay``                  Input ``rx_ctl`` to ``ce_in`` of the replay RAM macros
+``lmg_replay`` (hierarchical)   Input ``rx_ctl`` through the NAK queue to its ``entry_q``
+``lmg_fec`` (decoder)           Input ``in_half`` through 18 cells to a register that synthesis
+                                left unnamed
+``lmg_crc`` (checker)           Input ``in_half`` to ``s1_partial``
+``lmg_phy_adapt``               Input ``phy_ctl`` to ``u_lock.align_skew``
+``lmg_red_out``                 Input ``ctx_enable`` to output ``residue_event``
+=============================== ===============================================================
 
-The ``lmg_replay`` path starts at a port, so it carries the 30 % input delay (625 ps). In
-the tile the same path starts at the CRC checker's output register, which gives it more
-margin than is shown here.
+Every worst path above starts at a port and so carries the 30 % input delay (625 ps). In the
+tile these paths start at a register.
+
+``lmg_phy_adapt`` first measured -1,794.4 ps (TNS -91,800.1 ps). The training word check
+formed its CRC-32 with the serial loop of its definition, which synthesized to a chain of
+about 60 XOR gates from the lane input register through the deskew to ``out_valid``. The CRC
+is now formed as one XOR tree per bit from masks that the package derives from the serial
+form at elaboration, which gives the 979.5 ps above.
 
 Not run
 ~~~~~~~
 
 The following runs were not made or did not finish:
 
-- ``make synth`` (the full ``lmg_tile``) was not run. The machine had 24 GB shared with other
-  jobs, and the full default build is far larger than any unit measured here.
-- ``lmg_red_alu`` synthesis was stopped by the operating system when memory ran out
-  (signal 9 in the technology mapping step, after 4.7 GB) and has no result.
-- ``lmg_tx_pack`` and the receive half of ``lmg_fec`` were started but stopped before
-  synthesis finished. The receive half of ``lmg_crc`` was not started.
-- ``lmg_rx_order``, ``lmg_red_ctx`` and ``lmg_sec`` were not started.
+- ``make synth`` (the full ``lmg_tile``) did not finish, so there is no tile figure: no worst
+  slack, total negative slack, per-unit table or macro count of the tile. The run was stopped
+  after 49 minutes at 9.3 GB, because the machine is shared. Yosys had finished the coarse
+  passes and had reached the technology mapping step, where memory rose from 3.6 GB to 9.3 GB
+  within a minute.
+- ``lmg_sec`` (one port, ``make synth-lmg_sec``) ran 29 minutes and was ended by a signal
+  from outside the flow at 7.1 GB. It was still in the optimization loop after memory mapping
+  (more than 100 passes), where the S-box tables are turned into logic.
+- ``lmg_red_alu`` was ended by a signal from outside the flow in technology mapping, at a
+  12.4 GB peak.
+- ``lmg_red_ctx`` (with its table, gate, registers and staging RAMs as modules) spent more than
+  35 minutes in ABC mapping of ``lmg_red_ctx_table`` and had no result when work stopped.
+- ``lmg_rx_order`` was not started. Its worst path, and that of ``lmg_sec``, is therefore not
+  known.
 - ``make pnr`` has not completed for any unit. One layout of ``lmg_crc`` ran through
   clock tree synthesis and was stopped in global routing, so there is no routed result, DRC
   count or post-route slack. After clock tree synthesis it had 37,489 instances (3,202 of

@@ -126,3 +126,5 @@ not met.
 | Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,426 flits, 181 destroyed) | `make test` (`gbn_1e3`) |
 | Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
 | Reduction results across two error seeds | bit-identical | identical (1,024 results) | `make test` (`red_error_seeds`) |
+| Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | not measured (run stopped at 9.3 GB in technology mapping) | `make synth` |
+| The same, per unit run alone (worst of `lmg_tx_pack`, `lmg_replay`, `lmg_fec` decoder, `lmg_crc` checker, `lmg_phy_adapt`, `lmg_red_out`) | at least 0 ps | 96.5 ps (`lmg_replay`), see `doc/synthesis.rst` | `make synth-UNIT` |
