@@ -65,6 +65,13 @@ against the slot that software selected.
 
 Every knob works whether or not the tile handles it yet.
 
+For the corner tests the channel also destroys flits chosen by their header, which it reads
+from the first half before it damages it. It can destroy copies ``i`` to ``j`` of a given data
+sequence (or of the next new data flit), counting every resend from the moment it is armed,
+keep destroying every copy of one sequence until it is released, and destroy the next ``n``
+flits whose header carries an ACK, or a NAK. The tests then read the channel log and the
+tile's counters to confirm that the situation they aim at arose.
+
 Reference model
 ~~~~~~~~~~~~~~~
 
@@ -182,9 +189,11 @@ Test                       What it checks                                       
                            corrections counted, no CRC error, no replay
 ``replay_random``          Flits destroyed at 1e-2 and short lane bursts on     Selective
                            every link; exact delivery, replays counted          replay
-``acknak_loss``            The flit that carries a NAK is destroyed; the        Corner case:
-                           replay timer recovers; then errors on the reverse    lost ACK/NAK
-                           direction
+``acknak_loss``            The flit that carries a NAK is destroyed; the        Lost ACK/NAK at
+                           replay timer recovers; then errors on the reverse    random, corner
+                           direction                                            case in
+                                                                                ``corner_lost_ack``,
+                                                                                ``corner_lost_nak``
 ``burst12``, ``burst40``   12 and 40 consecutive flits destroyed with the       Review row 9
                            lock-loss run raised to 100; no hole NAKed twice,
                            go-back-N started, exact delivery
@@ -197,9 +206,11 @@ Test                       What it checks                                       
                            replayed flit on A's lanes, at most 24 cycles        target
 ``retrain_mid_traffic``    Software retrain on one port and loss of lock on     Lossless
                            another during traffic; retrain counted, exact       retrain
-``retrain_mid_replay``     Retrain requested with replays outstanding and       Corner case:
-                           errors at 5e-2                                       retrain
-                                                                                mid-replay
+``retrain_mid_replay``     Retrain requested with replays outstanding and       Retrain
+                           errors at 5e-2                                       mid-replay at
+                                                                                random, corner
+                                                                                case in
+                                                                                ``corner_retrain_half_full``
 ``retrain_noisy``          Bit flips on every lane during training and three    Review row 12
                            forced retrains; both ends return to active, then
                            exact traffic
@@ -257,9 +268,11 @@ Test                         What it checks                                     
                              chunks, on every port
 ``red_many_contexts``        64 contexts with random formats, operations and    Rank gate,
                              rank counts, rank 0 sent last                      rank order
-``red_rank0_last``           Rank 0 late and on a link losing 5% of its flits   Corner case:
-                                                                                rank 0 held by
-                                                                                replays
+``red_rank0_last``           Rank 0 late and on a link losing 5% of its flits   Rank 0 held by
+                                                                                replays at
+                                                                                random, corner
+                                                                                case in
+                                                                                ``corner_rank0_held``
 ``red_vc2_modes``            A holds ``m_vc_ready[2]`` low on port 0; every     Review row 1
                              contributor still spends all its slots; a
                              non-contribution on VC 2 is counted in
@@ -276,8 +289,10 @@ Test                         What it checks                                     
 ``red_error_seeds``          One workload run twice under different error       Invariant:
                              seeds; results equal to the model and to each      same bits
                              other                                              whatever errors
-``red_residue``              Six injected residue errors in mid-stream;         Corner case:
-                             counted, results still exact and not poisoned      residue error
+``red_residue``              Six injected residue errors in mid-stream;         Residue error in
+                             counted, results still exact and not poisoned      mid-stream,
+                                                                                corner case in
+                                                                                ``corner_residue_last``
 ``red_bad_checksum``         Five contributions with a checksum one too high,   Contribution
                              in four chunks of three four-rank contexts (FP32   checks
                              sum, BF16 max, INT32 sum), on rank 0, on two
@@ -288,6 +303,67 @@ Test                         What it checks                                     
                              ``RESIDUES`` and ``DISCARDS`` 0, and every
                              credit comes back
 ============================ ================================================== ================
+
+Corner cases
+~~~~~~~~~~~~
+
+Each test builds one corner case of the requirements with directed channel faults or register
+writes, and fails when its precondition did not occur. The link tests run in every build, and
+the last two need the reduction engine.
+
+============================== ================================================ ================
+Test                           Stimulus, precondition and check                 Covers
+============================== ================================================ ================
+``corner_wrap_replay``         Data flit 1020 of A port 0 and its first two     Corner case:
+                               replays destroyed, and flit 1 after the wrap     replay lost
+                               once. The log must show three lost copies of     again across
+                               1020, a fourth delivered, one lost copy of 1,    the wrap
+                               and the NAK of 1 reaching A before the second
+                               replay of 1020 leaves. Timer expiry counted, no
+                               retrain, exact delivery
+``corner_lost_ack``            The next 200 flits from B that carry an ACK      Corner case:
+                               destroyed (over more than the 256 cycles of A's  lost ACK
+                               replay timer), with A's loss-of-lock run and
+                               error threshold raised. Every destroyed flit
+                               carried an ACK. A counts a timer expiry and a
+                               replay, B a duplicate, no retrain, exact
+                               delivery
+``corner_lost_nak``            One data flit of A port 0 and the one NAK of     Corner case:
+                               its hole destroyed. The log shows exactly that   lost NAK
+                               NAK lost and a second copy delivered. A counts
+                               a timer expiry and no NAK received, B one NAK
+                               sent, no retrain, exact delivery
+``corner_retrain_half_full``   Every copy of one flit of A port 0 destroyed     Corner case:
+                               until B holds at least 140 flits behind it, B's  retrain
+                               release pointer reads the hole in ``SEQ`` and    mid-replay,
+                               a replay of it has been lost. Then a software    reorder buffer
+                               retrain of B port 0. The hole is resent after    half full
+                               the retrain, nothing is lost or duplicated, no
+                               ``lost_message`` or ``out_of_window``
+``corner_rank0_held``          Four contexts with rank 0 on port 0 and four     Corner case:
+                               on ports 1 to 3. A rank 0 flit and its first     rank 0 held by
+                               three replays destroyed, so go-back-N resends    three replays
+                               it. During the hold the other contexts
+                               complete results, each held context completes
+                               at most its eight staged chunks and finishes
+                               afterwards. Go-back-N counted, every result
+                               bit-identical to the reference model
+``corner_residue_last``        One slot per port. ``INJECT`` armed before the   Corner case:
+                               last operand of a context is sent, and two       residue error
+                               contributions beyond rank 1's credit sent        on the last
+                               within 28 cycles of it. One residue error, the   staged operands
+                               result exact and not poisoned, both extra
+                               contributions discarded because the slot is
+                               still held. Then ``INJECT`` is armed again
+                               while the failed beat is in the ALU, at a later
+                               offset for each one-chunk context, until a
+                               chunk fails twice and is sent poisoned to
+                               every port
+============================== ================================================ ================
+
+The extra contributions arrive at most 28 cycles after the last operand, and a beat that fails
+once and is executed again spends at least two passes of 16 cycles in the ALU, so they reach
+the engine before that chunk can have been released.
 
 Security build
 ~~~~~~~~~~~~~~
@@ -381,6 +457,12 @@ Contributions accepted while results are held        ``red_vc2_modes``
 Non-contribution discarded at an engine-mode port    ``red_vc2_modes``
 Residue error counted                                ``red_residue``
 Chunk poisoned by a contribution's bad checksum      ``red_bad_checksum``
+Replay lost again across the wrap, NAK outstanding   ``corner_wrap_replay``
+Every ACK lost for longer than the replay timer      ``corner_lost_ack``
+The only NAK of a hole lost, timer expiry            ``corner_lost_nak``
+Retrain with 128 or more flits held behind a hole    ``corner_retrain_half_full``
+Rank 0 flit lost four times, go-back-N               ``corner_rank0_held``
+Residue error on a last beat, then twice on one beat ``corner_residue_last``
 ==================================================== ==============================================
 
 The following are driven by the stimulus and reported in the log, but not yet checked as

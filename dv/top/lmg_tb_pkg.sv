@@ -267,6 +267,8 @@ package lmg_tb_pkg;
     int run;
     block_t seen[longint unsigned];
     bit compare_runs;
+    bit poison_allowed[int];
+    longint poisoned;
 
     function new();
       port_mask = '1;
@@ -421,11 +423,22 @@ package lmg_tb_pkg;
       end
       if (k >= ctx[c].chunks) lmg_tb_log::fail($sformatf("port %0d context %0d: extra result", port, c));
       want = expected_block(c, k);
-      if (h.poison) lmg_tb_log::fail($sformatf("port %0d context %0d chunk %0d poisoned", port, c, k));
+      if (h.poison && !poison_allowed.exists(c)) lmg_tb_log::fail($sformatf("port %0d context %0d chunk %0d poisoned", port, c, k));
       if (h.rank != '0) lmg_tb_log::fail($sformatf("port %0d context %0d chunk %0d: result rank %0d", port, c, k, h.rank));
       if (h.fmt != ctx[c].fmt || h.op != ctx[c].op) begin
         lmg_tb_log::fail($sformatf("port %0d context %0d chunk %0d: format %0d op %0d, expected %0d %0d",
                                    port, c, k, h.fmt, h.op, ctx[c].fmt, ctx[c].op));
+      end
+      // A poisoned block is not valid, so only its header is checked
+      if (h.poison) begin
+        if (h.checksum != checksum(b)) begin
+          lmg_tb_log::fail($sformatf("port %0d context %0d chunk %0d: poisoned result checksum %08h, block sums to %08h",
+                                     port, c, k, h.checksum, checksum(b)));
+        end
+        poisoned++;
+        next_result[port][c] = k + 1;
+        results_checked++;
+        return;
       end
       if (b !== want) begin
         for (int w = 0; w < BlockWords; w++) begin
@@ -1430,7 +1443,8 @@ package lmg_tb_pkg;
         expect_second = 1'b0;
       end else if (locked) begin
         expect_second = 1'b1;
-        cur_destroy = destroy_left > 0 || rng.chance_ppm(flit_error_ppm);
+        cur_destroy = directed_destroy(lmg_header_t'(half[$bits(lmg_header_t)-1:0])) |
+                      (destroy_left > 0 || rng.chance_ppm(flit_error_ppm));
         if (destroy_left > 0) destroy_left--;
         if (cur_destroy) begin
           // Hit all four codewords four times, beyond what RS(64,62) corrects
@@ -1611,6 +1625,75 @@ package lmg_tb_pkg;
       attack_cycle.push_back(c1);
       lmg_tb_log::info($sformatf("%s: seq %0d forged in byte %0d of slot %0d, CRC and parity rewritten", name, h.seq,
                                  byte_index, slot));
+    // Directed faults of the corner tests, decided on the header of each first half
+    //------------------------------------------------------------------------------------------
+    int newest_seq = -1;
+    int kill_first[int];
+    int kill_last[int];
+    int copies_seen[int];
+    bit pick_next;
+    int pick_first;
+    int pick_last;
+    int picked_seq = -1;
+    lmg_ack_e ack_kill_type;
+    int ack_kill_left;
+    longint ack_killed;
+
+    // Destroy copies first to last (counted from now, last -1 for all) of data sequence seq
+    function void kill_copies(int seq, int first, int last);
+      kill_first[seq] = first;
+      kill_last[seq] = last;
+      copies_seen[seq] = 0;
+    endfunction
+
+    // The same for the next new data flit, whose sequence lands in picked_seq
+    function void kill_next(int first, int last);
+      pick_next = 1'b1;
+      pick_first = first;
+      pick_last = last;
+      picked_seq = -1;
+    endfunction
+
+    // Destroy the next count flits whose header carries an ACK or a NAK of this type
+    function void kill_acks(lmg_ack_e kind, int count);
+      ack_kill_type = kind;
+      ack_kill_left = count;
+    endfunction
+
+    // Stop destroying copies of seq, keeping its copy count
+    function void release_seq(int seq);
+      if (kill_last.exists(seq)) kill_last[seq] = 0;
+    endfunction
+
+    function int copies(int seq);
+      return copies_seen.exists(seq) ? copies_seen[seq] : 0;
+    endfunction
+
+    function bit directed_destroy(lmg_header_t h);
+      bit kill;
+      int seq;
+      kill = 1'b0;
+      seq = int'(h.seq);
+      if (h.data) begin
+        if (newest_seq < 0 || ((seq - newest_seq) & 1023) inside {[1 : 511]}) begin
+          newest_seq = seq;
+          if (pick_next) begin
+            pick_next = 1'b0;
+            picked_seq = seq;
+            kill_copies(seq, pick_first, pick_last);
+          end
+        end
+        if (kill_first.exists(seq)) begin
+          copies_seen[seq]++;
+          kill = copies_seen[seq] >= kill_first[seq] && (kill_last[seq] < 0 || copies_seen[seq] <= kill_last[seq]);
+        end
+      end
+      if (ack_kill_left > 0 && h.ack_type == ack_kill_type) begin
+        ack_kill_left--;
+        ack_killed++;
+        kill = 1'b1;
+      end
+      return kill;
     endfunction
   endclass
 

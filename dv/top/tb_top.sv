@@ -2157,6 +2157,7 @@ module tb_top;
 
   `include "tb_tests_mut.svh"
   `include "tb_tests_sec.svh"
+  `include "tb_tests_corner.svh"
 
   //--------------------------------------------------------------------------------------------
   // Start-up and test selection
@@ -2256,6 +2257,12 @@ module tb_top;
       "sec_reset_rekey": test_sec_reset_rekey();
       "sec_key_rotation": test_sec_key_rotation();
       "sec_tag_attack": test_sec_tag_attack();
+      "corner_wrap_replay": test_corner_wrap_replay();
+      "corner_lost_ack": test_corner_lost_ack();
+      "corner_lost_nak": test_corner_lost_nak();
+      "corner_retrain_half_full": test_corner_retrain_half_full();
+      "corner_rank0_held": test_corner_rank0_held();
+      "corner_residue_last": test_corner_residue_last();
       default: lmg_tb_log::fail($sformatf("unknown test %s", test_name));
     endcase
     if (!test_done) lmg_tb_log::fail($sformatf("test %s returned without a verdict", test_name));

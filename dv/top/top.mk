@@ -19,7 +19,7 @@ TOP_RTL_LOCAL := $(TOP_RTL_PKGS) $(filter-out $(TOP_RTL_PKGS),$(wildcard rtl/*.s
 TOP_RTL_LIST := $(if $(TOP_RTL_F),$(TOP_RTL_F),$(TOP_BUILD)/rtl_local.f)
 
 TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/lmg_tb_cover.sv dv/top/tb_top.sv
-TOP_TB_INC := dv/top/tb_tests_mut.svh dv/top/tb_tests_sec.svh
+TOP_TB_INC := dv/top/tb_tests_mut.svh dv/top/tb_tests_sec.svh dv/top/tb_tests_corner.svh
 TOP_DPI_SRC := dv/top/lmg_ref_dpi.c dv/top/lmg_ref_aes.c
 
 # Compile the reduction lane and the AES pipeline once for all their instances. Verilator 5.052
@@ -37,9 +37,11 @@ TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles laten
   fec_bitflip replay_random acknak_loss burst12 burst40 goodput nak_latency \
   retrain_mid_traffic retrain_mid_replay retrain_noisy reset_core_mid_traffic \
   reset_core_mid_message reset_credit_hold_a reset_credit_hold_b retrain_credit_hold \
-  reset_apb_alone reset_first_access reset_apb_in_core_reset idle_gaps
+  reset_apb_alone reset_first_access reset_apb_in_core_reset idle_gaps corner_wrap_replay \
+  corner_lost_ack corner_lost_nak corner_retrain_half_full
 TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_port_mask \
-  red_vc2_mixed red_throughput red_error_seeds red_residue red_bad_checksum
+  red_vc2_mixed red_throughput red_error_seeds red_residue red_bad_checksum corner_rank0_held \
+  corner_residue_last
 TOP_TESTS_LONG := gbn_1e3
 TOP_TESTS_default := $(TOP_TESTS_LINK) $(TOP_TESTS_RED)
 TOP_TESTS_link := $(TOP_TESTS_LINK)

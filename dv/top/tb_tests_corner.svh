@@ -1,0 +1,545 @@
+// Corner-case tests of the link and the reduction engine
+
+  // Copies of data sequence seq in a channel log, from entry from on
+  function automatic void corner_copies(int t, int p, int from, int seq, ref lmg_flit_rec_t recs[$]);
+    recs.delete();
+    for (int i = from; i < chan[t][p].log.size(); i++) begin
+      if (chan[t][p].log[i].header.data && int'(chan[t][p].log[i].header.seq) == seq) recs.push_back(chan[t][p].log[i]);
+    end
+  endfunction
+
+  // Good data flits beyond seq that have reached the peer, so held in its reorder buffer
+  function automatic int corner_held(int t, int p, int from, int seq);
+    bit seen[int];
+    for (int i = from; i < chan[t][p].log.size(); i++) begin
+      lmg_flit_rec_t rec;
+      int distance;
+      rec = chan[t][p].log[i];
+      distance = (int'(rec.header.seq) - seq) & 1023;
+      if (!rec.header.data || rec.destroyed || distance == 0 || distance >= 256) continue;
+      if (rec.second_cycle + longint'(chan[t][p].delay) + 40 > cycle) continue;
+      seen[int'(rec.header.seq)] = 1'b1;
+    end
+    return seen.size();
+  endfunction
+
+  task automatic corner_expect_counter(int t, int p, lmg_counter_e c, string relation, longint want);
+    logic [31:0] value;
+    bit ok;
+    read_counter(t, p, c, value);
+    ok = relation == "==" ? longint'(value) == want : longint'(value) >= want;
+    if (!ok) lmg_tb_log::fail($sformatf("%s: tile %s port %0d %s = %0d, expected %s %0d", test_name, tile_name(t), p, c, value,
+                                        relation, want));
+  endtask
+
+  task automatic corner_no_retrain();
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) corner_expect_counter(t, p, CntRetrain, "==", 0);
+  endtask
+
+  // A replay lost again while a NAK on the other side of the sequence wrap is outstanding
+  task automatic test_corner_wrap_replay();
+    int first_seq;
+    int second_seq;
+    int from_a;
+    int from_b;
+    longint start;
+    longint nak_first_at;
+    longint nak_second_at;
+    lmg_flit_rec_t first_copies[$];
+    lmg_flit_rec_t second_copies[$];
+    first_seq = 1020;
+    second_seq = 1;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    chan[TileA][0].log_enable = 1'b1;
+    chan[TileB][0].log_enable = 1'b1;
+    configure_traffic(TileA, 0, 1 << 30, 4'hF, 16, 32);
+    src[TileA][0].gen_depth = 4;
+
+    // Arm both losses shortly before the wrap
+    start = cycle;
+    while (chan[TileA][0].newest_seq < 960) begin
+      if (cycle - start > 20000) lmg_tb_log::fail($sformatf("corner_wrap_replay: sequence %0d after 20000 cycles", chan[TileA][0].newest_seq));
+      wait_cycles(8);
+    end
+    if (chan[TileA][0].newest_seq >= first_seq - 8) lmg_tb_log::fail("corner_wrap_replay: armed too late");
+    from_a = chan[TileA][0].log.size();
+    from_b = chan[TileB][0].log.size();
+    chan[TileA][0].kill_copies(first_seq, 1, 3);
+    chan[TileA][0].kill_copies(second_seq, 1, 1);
+    lmg_tb_log::info($sformatf("corner_wrap_replay: at sequence %0d, destroying copies 1 to 3 of %0d and copy 1 of %0d",
+                               chan[TileA][0].newest_seq, first_seq, second_seq));
+    start = cycle;
+    while (chan[TileA][0].copies(first_seq) < 4) begin
+      if (cycle - start > 6000) lmg_tb_log::fail($sformatf("corner_wrap_replay: %0d copies of %0d after 6000 cycles", chan[TileA][0].copies(first_seq), first_seq));
+      wait_cycles(16);
+    end
+    src[TileA][0].gen_remaining = 0;
+    wait_drain(100000);
+
+    // The second replay of the first flit was lost while the NAK of the second was outstanding
+    corner_copies(TileA, 0, from_a, first_seq, first_copies);
+    corner_copies(TileA, 0, from_a, second_seq, second_copies);
+    nak_first_at = -1;
+    nak_second_at = -1;
+    for (int i = from_b; i < chan[TileB][0].log.size(); i++) begin
+      lmg_flit_rec_t rec;
+      rec = chan[TileB][0].log[i];
+      if (rec.header.ack_type != AckNak || rec.destroyed) continue;
+      if (int'(rec.header.ack_seq) == first_seq && nak_first_at < 0) nak_first_at = rec.second_cycle + longint'(chan[TileB][0].delay);
+      if (int'(rec.header.ack_seq) == second_seq && nak_second_at < 0) nak_second_at = rec.second_cycle + longint'(chan[TileB][0].delay);
+    end
+    foreach (first_copies[i]) begin
+      lmg_tb_log::info($sformatf("corner_wrap_replay: copy %0d of %0d on A's lanes at cycle %0d%s", i + 1, first_seq,
+                                 first_copies[i].first_cycle, first_copies[i].destroyed ? ", destroyed" : ""));
+    end
+    lmg_tb_log::info($sformatf("corner_wrap_replay: NAK of %0d at A at cycle %0d, NAK of %0d at cycle %0d, %0d copies of %0d",
+                               first_seq, nak_first_at, second_seq, nak_second_at, second_copies.size(), second_seq));
+    if (first_copies.size() != 4 || !first_copies[0].destroyed || !first_copies[1].destroyed || !first_copies[2].destroyed ||
+        first_copies[3].destroyed) begin
+      lmg_tb_log::fail($sformatf("corner_wrap_replay: %0d copies of %0d, expected three destroyed and one delivered", first_copies.size(), first_seq));
+    end
+    if (second_copies.size() < 2 || !second_copies[0].destroyed || second_copies[1].destroyed) begin
+      lmg_tb_log::fail($sformatf("corner_wrap_replay: sequence %0d was not lost once and then replayed", second_seq));
+    end
+    if (nak_first_at < 0 || nak_second_at < 0) lmg_tb_log::fail("corner_wrap_replay: a hole was never NAKed");
+    if (nak_second_at + 24 > first_copies[2].first_cycle) begin
+      lmg_tb_log::fail($sformatf("corner_wrap_replay: second replay of %0d sent before the NAK of %0d was taken", first_seq, second_seq));
+    end
+    corner_expect_counter(TileA, 0, CntTimerExpiry, ">=", 1);
+    corner_no_retrain();
+    print_counters(TileA, 0);
+    finish_test();
+  endtask
+
+  // Every flit that carries an ACK back to A is lost for longer than A's replay timer
+  task automatic test_corner_lost_ack();
+    int from_b;
+    int count;
+    longint start;
+    longint first_kill;
+    longint last_kill;
+    count = 200;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    chan[TileB][0].log_enable = 1'b1;
+
+    // Raise A's loss-of-lock run and error-rate threshold above the planned run of losses
+    reg_write(TileA, port_reg(0, RegLockLoss), 32'd250);
+    reg_write(TileA, port_reg(0, RegErrorWindow), (32'd1000 << 16) | 32'd12);
+    configure_traffic(TileA, 0, 1 << 30, 4'hF, 16, 32);
+    src[TileA][0].gen_depth = 4;
+    wait_cycles(1000);
+    corner_expect_counter(TileA, 0, CntTimerExpiry, "==", 0);
+    from_b = chan[TileB][0].log.size();
+    chan[TileB][0].kill_acks(AckAck, count);
+    lmg_tb_log::info($sformatf("corner_lost_ack: destroying the next %0d flits from B that carry an ACK", count));
+    start = cycle;
+    while (chan[TileB][0].ack_killed < count) begin
+      if (cycle - start > 3000) lmg_tb_log::fail($sformatf("corner_lost_ack: only %0d ACK flits after 3000 cycles", chan[TileB][0].ack_killed));
+      wait_cycles(16);
+    end
+    wait_cycles(1000);
+    src[TileA][0].gen_remaining = 0;
+    wait_drain(100000);
+
+    // Every destroyed flit carried an ACK, and the losses outlasted the timer period of 256
+    first_kill = -1;
+    last_kill = -1;
+    for (int i = from_b; i < chan[TileB][0].log.size(); i++) begin
+      lmg_flit_rec_t rec;
+      rec = chan[TileB][0].log[i];
+      if (!rec.destroyed) continue;
+      if (rec.header.ack_type != AckAck) lmg_tb_log::fail("corner_lost_ack: a destroyed flit carried no ACK");
+      if (first_kill < 0) first_kill = rec.first_cycle;
+      last_kill = rec.first_cycle;
+    end
+    lmg_tb_log::info($sformatf("corner_lost_ack: %0d ACK flits destroyed over cycles %0d to %0d", chan[TileB][0].destroyed,
+                               first_kill, last_kill));
+    if (chan[TileB][0].destroyed != longint'(count)) lmg_tb_log::fail("corner_lost_ack: destroyed flits differ from the ACK flits chosen");
+    if (last_kill - first_kill <= 256 + 64) lmg_tb_log::fail("corner_lost_ack: ACKs lost for less than the timer period");
+    corner_expect_counter(TileA, 0, CntTimerExpiry, ">=", 1);
+    corner_expect_counter(TileA, 0, CntReplay, ">=", 1);
+    corner_expect_counter(TileB, 0, CntDuplicate, ">=", 1);
+    corner_no_retrain();
+    print_counters(TileA, 0);
+    finish_test();
+  endtask
+
+  // A flit is lost and so is the only NAK of its hole
+  task automatic test_corner_lost_nak();
+    int from_a;
+    int from_b;
+    int seq;
+    int naks_lost;
+    int naks_kept;
+    longint start;
+    lmg_flit_rec_t copies[$];
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    chan[TileA][0].log_enable = 1'b1;
+    chan[TileB][0].log_enable = 1'b1;
+    configure_traffic(TileA, 0, 1 << 30, 4'hF, 16, 32);
+    src[TileA][0].gen_depth = 4;
+    wait_cycles(1000);
+    from_a = chan[TileA][0].log.size();
+    from_b = chan[TileB][0].log.size();
+    chan[TileA][0].kill_next(1, 1);
+    chan[TileB][0].kill_acks(AckNak, 1);
+    start = cycle;
+    while (chan[TileA][0].picked_seq < 0 || chan[TileA][0].copies(chan[TileA][0].picked_seq) < 2) begin
+      if (cycle - start > 3000) lmg_tb_log::fail("corner_lost_nak: the lost flit was not sent again within 3000 cycles");
+      wait_cycles(16);
+    end
+    seq = chan[TileA][0].picked_seq;
+    wait_cycles(500);
+    src[TileA][0].gen_remaining = 0;
+    wait_drain(100000);
+
+    // The one NAK of the hole was the flit destroyed, and the second copy got through
+    naks_lost = 0;
+    naks_kept = 0;
+    for (int i = from_b; i < chan[TileB][0].log.size(); i++) begin
+      lmg_flit_rec_t rec;
+      rec = chan[TileB][0].log[i];
+      if (rec.destroyed && (rec.header.ack_type != AckNak || int'(rec.header.ack_seq) != seq)) begin
+        lmg_tb_log::fail("corner_lost_nak: a destroyed flit from B carried no NAK of the hole");
+      end
+      if (rec.header.ack_type == AckNak) begin
+        if (rec.destroyed) naks_lost++;
+        else naks_kept++;
+      end
+    end
+    corner_copies(TileA, 0, from_a, seq, copies);
+    lmg_tb_log::info($sformatf("corner_lost_nak: sequence %0d sent %0d times, %0d NAKs lost, %0d delivered", seq,
+                               copies.size(), naks_lost, naks_kept));
+    if (naks_lost != 1 || naks_kept != 0) lmg_tb_log::fail("corner_lost_nak: expected exactly one NAK, destroyed");
+    if (copies.size() != 2 || !copies[0].destroyed || copies[1].destroyed) lmg_tb_log::fail("corner_lost_nak: expected one loss and one replay");
+    corner_expect_counter(TileA, 0, CntTimerExpiry, ">=", 1);
+    corner_expect_counter(TileA, 0, CntNakReceived, "==", 0);
+    corner_expect_counter(TileB, 0, CntNakSent, "==", 1);
+    corner_no_retrain();
+    print_counters(TileA, 0);
+    finish_test();
+  endtask
+
+  // Retrain while the flit at release keeps being lost and the reorder buffer holds 128 or more
+  task automatic test_corner_retrain_half_full();
+    int from_a;
+    int seq;
+    int held;
+    longint start;
+    logic [31:0] seq_reg;
+    lmg_flit_rec_t copies[$];
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    chan[TileA][0].log_enable = 1'b1;
+    configure_traffic(TileA, 0, 1 << 30, 4'hF, 16, 32);
+    src[TileA][0].gen_depth = 4;
+    wait_cycles(1000);
+    from_a = chan[TileA][0].log.size();
+    chan[TileA][0].kill_next(1, -1);
+
+    // Hold until B has 140 flits behind the hole and a replay of it was lost
+    start = cycle;
+    forever begin
+      seq = chan[TileA][0].picked_seq;
+      if (seq >= 0 && chan[TileA][0].copies(seq) >= 2 && corner_held(TileA, 0, from_a, seq) >= 140) break;
+      if (cycle - start > 4000) lmg_tb_log::fail("corner_retrain_half_full: reorder buffer did not fill within 4000 cycles");
+      wait_cycles(16);
+    end
+    reg_read(TileB, port_reg(0, RegSeq), seq_reg);
+    held = corner_held(TileA, 0, from_a, seq);
+    lmg_tb_log::info($sformatf("corner_retrain_half_full: B release %0d, hole %0d, %0d flits held, %0d copies of the hole sent",
+                               seq_reg[25:16], seq, held, chan[TileA][0].copies(seq)));
+    if (int'(seq_reg[25:16]) != seq) lmg_tb_log::fail("corner_retrain_half_full: B's release pointer is not at the hole");
+    if (held < 128) lmg_tb_log::fail("corner_retrain_half_full: fewer than 128 flits held at the retrain");
+    reg_write(TileB, port_reg(0, RegPortCtrl), CtrlEnable | CtrlRetrain);
+    chan[TileA][0].release_seq(seq);
+    wait_cycles(200);
+    wait_links('1, 40000);
+    wait_cycles(2000);
+    src[TileA][0].gen_remaining = 0;
+    wait_drain(100000);
+    corner_copies(TileA, 0, from_a, seq, copies);
+    foreach (copies[i]) begin
+      lmg_tb_log::info($sformatf("corner_retrain_half_full: copy %0d of %0d at cycle %0d%s", i + 1, seq, copies[i].first_cycle,
+                                 copies[i].destroyed ? ", destroyed" : ""));
+    end
+    if (copies.size() < 3 || copies[copies.size()-1].destroyed) lmg_tb_log::fail("corner_retrain_half_full: the hole was never resent after the retrain");
+    corner_expect_counter(TileB, 0, CntRetrain, ">=", 1);
+    corner_expect_counter(TileB, 0, CntOutOfWindow, "==", 0);
+    corner_expect_counter(TileA, 0, CntLostMessage, "==", 0);
+    corner_expect_counter(TileB, 0, CntLostMessage, "==", 0);
+    print_counters(TileA, 0);
+    print_counters(TileB, 0);
+    finish_test();
+  endtask
+
+  // One explicit context: rank r on port ports[r], slots per port from base
+  function automatic lmg_red_ctx_cfg corner_ctx(int id, lmg_fmt_e fmt, int ranks, int ports[MaxRanks], int slots,
+                                               int base, int chunks);
+    lmg_red_ctx_cfg cfg;
+    cfg = new();
+    cfg.id = id;
+    cfg.fmt = fmt;
+    cfg.op = OpSum;
+    cfg.ranks = ranks;
+    for (int r = 0; r < MaxRanks; r++) cfg.rank_port[r] = r < ranks ? ports[r] : 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      cfg.slot_count[p] = cfg.rank_on_port(p) >= 0 ? slots : 0;
+      cfg.slot_base[p] = base;
+    end
+    cfg.chunks = chunks;
+    return cfg;
+  endfunction
+
+  // Rank 0 held by three failed replays of one flit while other contexts keep completing
+  task automatic test_corner_rank0_held();
+    lmg_red_ctx_cfg list[$];
+    int ports[MaxRanks];
+    int from_a;
+    int seq;
+    int held_start[4];
+    int free_start;
+    int free_end;
+    longint start;
+    lmg_flit_rec_t copies[$];
+    set_channels(16, 0, 1'b0);
+    red_bring_up();
+    for (int i = 0; i < 4; i++) begin
+      ports = '{0, 1, 2, 3};
+      list.push_back(corner_ctx(i, i % 2 == 0 ? FmtFp32 : FmtBf16, 4, ports, 8, 8 * i, 64));
+    end
+    for (int i = 0; i < 4; i++) begin
+      ports = '{1 + i % 3, 1 + (i + 1) % 3, 1 + (i + 2) % 3, 0};
+      list.push_back(corner_ctx(4 + i, i % 2 == 0 ? FmtBf16 : FmtInt32, 3, ports, 8, 32 + 8 * i, 160));
+    end
+    chan[TileA][0].log_enable = 1'b1;
+    red_program(list, '1);
+    wait_cycles(600);
+    from_a = chan[TileA][0].log.size();
+    chan[TileA][0].kill_next(1, 4);
+    lmg_tb_log::info("corner_rank0_held: destroying the next rank 0 flit on A port 0 and its first three replays");
+
+    // Snapshot results when the flit is first lost and when go-back-N resends it
+    start = cycle;
+    while (chan[TileA][0].picked_seq < 0 || chan[TileA][0].copies(chan[TileA][0].picked_seq) < 1) begin
+      if (cycle - start > 3000) lmg_tb_log::fail("corner_rank0_held: no rank 0 flit within 3000 cycles");
+      wait_cycles(1);
+    end
+    seq = chan[TileA][0].picked_seq;
+    foreach (held_start[i]) held_start[i] = red.next_result[0][i];
+    free_start = 0;
+    for (int i = 4; i < 8; i++) free_start += red.next_result[0][i];
+    while (chan[TileA][0].copies(seq) < 5) begin
+      if (cycle - start > 6000) lmg_tb_log::fail($sformatf("corner_rank0_held: %0d copies of %0d after 6000 cycles", chan[TileA][0].copies(seq), seq));
+      wait_cycles(1);
+    end
+    free_end = 0;
+    for (int i = 4; i < 8; i++) free_end += red.next_result[0][i];
+    lmg_tb_log::info($sformatf("corner_rank0_held: during the hold of %0d cycles the free contexts completed %0d results, the held contexts %0d %0d %0d %0d",
+                               cycle - start, free_end - free_start, red.next_result[0][0] - held_start[0],
+                               red.next_result[0][1] - held_start[1], red.next_result[0][2] - held_start[2],
+                               red.next_result[0][3] - held_start[3]));
+    if (free_end == free_start) lmg_tb_log::fail("corner_rank0_held: no other context completed during the hold");
+    for (int i = 0; i < 4; i++) begin
+      // Only chunks whose rank 0 was staged before the loss may complete during the hold
+      if (red.next_result[0][i] - held_start[i] > 8) lmg_tb_log::fail($sformatf("corner_rank0_held: context %0d was not held", i));
+      if (red.next_result[0][i] >= list[i].chunks) lmg_tb_log::fail($sformatf("corner_rank0_held: context %0d finished inside the hold", i));
+    end
+    for (int i = 4; i < 8; i++) begin
+      if (red.next_result[0][i] >= list[i].chunks) lmg_tb_log::fail($sformatf("corner_rank0_held: context %0d finished before the hold ended", i));
+    end
+    wait_drain(200000);
+    corner_copies(TileA, 0, from_a, seq, copies);
+    if (copies.size() < 5 || !copies[0].destroyed || !copies[1].destroyed || !copies[2].destroyed || !copies[3].destroyed ||
+        copies[4].destroyed) begin
+      lmg_tb_log::fail($sformatf("corner_rank0_held: %0d copies of %0d, expected four destroyed then one delivered", copies.size(), seq));
+    end
+    corner_expect_counter(TileA, 0, CntGoBackN, ">=", 1);
+    corner_expect_counter(TileA, 0, CntReplay, ">=", 4);
+    print_counters(TileA, 0);
+    red_check_counters(total_chunks(list));
+    lmg_tb_log::info($sformatf("corner_rank0_held: %0d results checked bit for bit", red.results_checked));
+    finish_test();
+  endtask
+
+  task automatic corner_send_rank0(int c, int k);
+    lmg_msg m;
+    m = new();
+    m.src_tile = TileA;
+    m.port = 0;
+    m.vc = VcReduction;
+    m.kind = MsgContribution;
+    m.payload = red.contribution(c, k, 0);
+    src[TileA][0].queue_message(m);
+  endtask
+
+  // A well-formed contribution beyond the credit of its rank
+  task automatic corner_send_extra(int c, int k, int r, int p);
+    lmg_msg m;
+    lmg_red_header_t h;
+    block_t b;
+    b = red.random_block(test_rng, red.ctx[c].fmt);
+    h = '0;
+    h.checksum = red.checksum(b);
+    h.context_id = ContextBits'(c);
+    h.chunk = ChunkBits'(k);
+    h.rank = RankBits'(r);
+    h.fmt = red.ctx[c].fmt;
+    h.op = red.ctx[c].op;
+    m = new();
+    m.src_tile = TileA;
+    m.port = p;
+    m.vc = VcReduction;
+    m.kind = MsgContribution;
+    m.payload.push_back(granule_t'(h));
+    for (int i = 0; i < BlockBytes / GranuleBytes; i++) m.payload.push_back(b[GranuleBits*i+:GranuleBits]);
+    src[TileA][p].queue_message(m);
+  endtask
+
+  task automatic corner_wait_result(int c, int k, int timeout);
+    longint start;
+    start = cycle;
+    while (red.next_result[0][c] <= k) begin
+      if (cycle - start > longint'(timeout)) lmg_tb_log::fail($sformatf("%s: no result for context %0d chunk %0d", test_name, c, k));
+      wait_cycles(4);
+    end
+  endtask
+
+  function automatic longint corner_next_data(int t, int p, int from, int nth);
+    int n;
+    n = 0;
+    for (int i = from; i < chan[t][p].log.size(); i++) begin
+      if (!chan[t][p].log[i].header.data) continue;
+      if (n == nth) return chan[t][p].log[i].second_cycle;
+      n++;
+    end
+    return -1;
+  endfunction
+
+  // Residue errors on the final beat of a context: once re-executed, twice poisoned
+  task automatic test_corner_residue_last();
+    lmg_red_ctx_cfg list[$];
+    int ports[MaxRanks];
+    int chunks;
+    int attempts;
+    int from_0;
+    int from_1;
+    longint final_at;
+    longint extra_at[2];
+    logic [31:0] value;
+    logic [31:0] residues;
+    logic [31:0] poisoned;
+    bit poison_seen;
+    chunks = 4;
+    attempts = 8;
+    set_channels(16, 0, 1'b0);
+    red_bring_up();
+    ports = '{0, 1, 2, 3};
+
+    // One staging slot per port, so a slot is free again only when its chunk is released
+    list.push_back(corner_ctx(0, FmtFp32, 4, ports, 1, 0, chunks));
+    for (int a = 0; a < attempts; a++) list.push_back(corner_ctx(1 + a, FmtFp32, 4, ports, 1, 1 + a, 1));
+    for (int a = 0; a < attempts; a++) red.poison_allowed[1 + a] = 1'b1;
+    chan[TileA][0].log_enable = 1'b1;
+    chan[TileA][1].log_enable = 1'b1;
+    red_program(list, '1, longint'(1) << 40);
+
+    // Rank 0 from the test, every chunk but the last
+    for (int k = 0; k < chunks - 1; k++) begin
+      corner_send_rank0(0, k);
+      corner_wait_result(0, k, 5000);
+    end
+    for (int p = 1; p < NumPorts; p++) begin
+      while (accel[p].next_chunk[0] < chunks) wait_cycles(4);
+    end
+    wait_cycles(300);
+    reg_expect(TileB, RedBase + RegRedResidues, 0);
+
+    // Arm the error, then send the last operand of the context
+    reg_write(TileB, RedBase + RegRedInject, 32'h8000_0205);
+    reg_expect(TileB, RedBase + RegRedInject, 32'h8000_0205);
+    from_0 = chan[TileA][0].log.size();
+    from_1 = chan[TileA][1].log.size();
+    corner_send_rank0(0, chunks - 1);
+
+    // Contributions beyond rank 1's credit must find its one slot still held
+    wait_cycles(6);
+    corner_send_extra(0, chunks, 1, 1);
+    wait_cycles(16);
+    corner_send_extra(0, chunks, 1, 1);
+    corner_wait_result(0, chunks - 1, 5000);
+    wait_cycles(300);
+    final_at = corner_next_data(TileA, 0, from_0, 0);
+    extra_at[0] = corner_next_data(TileA, 1, from_1, 0);
+    extra_at[1] = corner_next_data(TileA, 1, from_1, 1);
+    lmg_tb_log::info($sformatf("corner_residue_last: last operand on A port 0 at cycle %0d, extra contributions on port 1 %0d and %0d cycles later",
+                               final_at, extra_at[0] - final_at, extra_at[1] - final_at));
+
+    // Both arrive before a twice-executed beat of 16 ALU cycles can have verified
+    if (final_at < 0 || extra_at[1] < 0 || extra_at[0] - final_at > 28 || extra_at[1] - final_at > 28) begin
+      lmg_tb_log::fail("corner_residue_last: extra contributions not sent within 28 cycles of the last operand");
+    end
+    reg_expect(TileB, RedBase + RegRedResidues, 1);
+    reg_expect(TileB, RedBase + RegRedPoisoned, 0);
+    reg_expect(TileB, RedBase + RegRedInject, 0, 32'h8000_0000);
+    reg_expect(TileB, RedBase + RegRedDiscards, 2);
+    corner_expect_counter(TileB, 1, CntVc2Discard, "==", 2);
+    lmg_tb_log::info("corner_residue_last: last beat re-executed, result exact, both extra contributions discarded");
+
+    // Arm again while the failed beat is in the ALU, at a later offset each attempt
+    poison_seen = 1'b0;
+    for (int a = 0; a < attempts; a++) begin
+      int c;
+      int offset;
+      longint sent_at;
+      longint seen_poisoned;
+      logic [31:0] residues_before;
+      logic [31:0] poisoned_before;
+      c = 1 + a;
+      offset = 6 * a;
+      if (poison_seen) begin
+        corner_send_rank0(c, 0);
+        corner_wait_result(c, 0, 5000);
+        continue;
+      end
+      reg_read(TileB, RedBase + RegRedResidues, residues_before);
+      reg_read(TileB, RedBase + RegRedPoisoned, poisoned_before);
+      seen_poisoned = red.poisoned;
+      reg_write(TileB, RedBase + RegRedInject, 32'h8000_0203);
+      from_0 = chan[TileA][0].log.size();
+      corner_send_rank0(c, 0);
+      sent_at = -1;
+      while (sent_at < 0) begin
+        wait_cycles(1);
+        sent_at = corner_next_data(TileA, 0, from_0, 0);
+      end
+      while (cycle < sent_at + longint'(offset)) wait_cycles(1);
+      reg_write(TileB, RedBase + RegRedInject, 32'h8000_0203);
+      corner_wait_result(c, 0, 5000);
+      wait_cycles(100);
+      reg_read(TileB, RedBase + RegRedResidues, residues);
+      reg_read(TileB, RedBase + RegRedPoisoned, poisoned);
+      reg_read(TileB, RedBase + RegRedInject, value);
+      if (value[31]) reg_write(TileB, RedBase + RegRedInject, 32'h0);
+      lmg_tb_log::info($sformatf("corner_residue_last: context %0d, second arm %0d cycles after the flit: %0d residue errors, %0d poisoned, arm %0s",
+                                 c, offset, residues - residues_before, poisoned - poisoned_before, value[31] ? "left unused" : "used"));
+      if (residues - residues_before == 2) begin
+        if (poisoned - poisoned_before != 1 || red.poisoned - seen_poisoned != NumPorts) begin
+          lmg_tb_log::fail($sformatf("corner_residue_last: context %0d failed twice but was not sent poisoned to every port", c));
+        end
+        poison_seen = 1'b1;
+      end else if (residues - residues_before != 1 || poisoned != poisoned_before || red.poisoned != seen_poisoned) begin
+        lmg_tb_log::fail($sformatf("corner_residue_last: context %0d with one residue error: %0d errors, %0d poisoned", c,
+                                   residues - residues_before, poisoned - poisoned_before));
+      end
+    end
+    if (!poison_seen) lmg_tb_log::fail("corner_residue_last: the second error never reached the re-executed beat");
+    wait_drain(50000);
+    reg_read(TileB, RedBase + RegRedResults, value);
+    if (value != 32'(total_chunks(list))) lmg_tb_log::fail($sformatf("corner_residue_last: RESULTS %0d, expected %0d", value, total_chunks(list)));
+    reg_expect(TileB, RedBase + RegRedChecksums, 0);
+    finish_test();
+  endtask
