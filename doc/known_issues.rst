@@ -118,6 +118,24 @@ Weaknesses found by reasoning or probes
   every byte of ``SCRATCH`` and to byte 0 of ``PORT_CTRL``, and writes every other register
   whole whatever PSTRB holds, where APB4 would leave the unselected bytes alone. ``tb_regs``
   checks strobes on those two registers only.
+* ``corner_residue_last`` cannot place an APB write on one core cycle, so it looks for the
+  window of its second error by arming ``INJECT`` again 0 to 42 cycles after the last operand
+  leaves A, one attempt per context. At seeds 1 to 3 the sixth attempt (30 cycles) hit. If the
+  engine's latency changes, the window can leave the sweep, and the test then fails on its
+  precondition rather than on a design fault.
+* The two contributions that ``corner_residue_last`` sends beyond rank 1's credit are queued
+  6 and 22 cycles after the last operand, but a nine-granule message can span two flits, and
+  the test takes the first two data flits on port 1 as the two contributions. The log gives
+  6 and 8 cycles, two consecutive flits, which points to the two flits of the first
+  contribution, so the 28-cycle bound is most likely not checked for the second one. Taking the flit in which each message ends, from the
+  slot descriptors, would fix this. Nothing makes the second contribution arrive after the
+  first check of the failed beat either, so a slot released at the first failure rather than
+  after verification may go unnoticed.
+* ``corner_lost_ack`` raises A's ``LOCK_LOSS`` to 250 and its error threshold to 1,000. Every
+  flit from an idle peer carries an ACK, so with the reset values the ACKs cannot be lost for
+  longer than the replay timer (256 cycles) without 16 bad flits in a row, which retrains the
+  link first.
+* The six corner tests have not been run in the security build.
 * The reduction lane and the AES pipeline run as Verilator hierarchical blocks in every
   testbench that holds them. This cuts the build time, but the unit tests of the ALU, the
   reduction engine and the security unit run about three times slower than with the blocks

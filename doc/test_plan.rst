@@ -361,9 +361,10 @@ Test                           Stimulus, precondition and check                 
                                every port
 ============================== ================================================ ================
 
-The extra contributions arrive at most 28 cycles after the last operand, and a beat that fails
-once and is executed again spends at least two passes of 16 cycles in the ALU, so they reach
-the engine before that chunk can have been released.
+The test takes the first two data flits on port 1 as the extra contributions and requires them
+within 28 cycles of the first data flit of the last operand on port 0. A beat that fails once
+and is executed again spends at least two passes of 16 cycles in the ALU, so a contribution
+within that bound reaches the engine before that chunk can have been released.
 
 Security build
 ~~~~~~~~~~~~~~
