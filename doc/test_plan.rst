@@ -311,8 +311,7 @@ Each test builds one corner case of the requirements with directed channel fault
 writes, and fails when its precondition did not occur. The link tests run in every build, and
 the last two need the reduction engine.
 
-============================== ================================================ ================
-Test                           Stimulus, precondition and check                 Covers
+============================== ================================================ =========Test                           Stimulus, precondition and check                 Covers
 ============================== ================================================ ================
 ``corner_wrap_replay``         Data flit 1020 of A port 0 and its first two     Corner case:
                                replays destroyed, and flit 1 after the wrap     replay lost
@@ -365,6 +364,65 @@ The test takes the first two data flits on port 1 as the extra contributions and
 within 28 cycles of the first data flit of the last operand on port 0. A beat that fails once
 and is executed again spends at least two passes of 16 cycles in the ALU, so a contribution
 within that bound reaches the engine before that chunk can have been released.
+=======
+Constrained-random regression
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test ``random_regress`` draws a whole configuration with ``randomize()``, prints it, and
+runs it under the scoreboard and the reduction model. ``make test`` runs it in the default build
+as ``random_regress_s1`` to ``random_regress_s8``, where ``random_regress_sN`` runs seed ``N``
+whatever ``+seed`` says. ``random_regress`` alone takes its seed from ``+seed``, so you can try
+a new seed with ``make top-run-random_regress TOP_SEED=N`` and keep it as a new list entry once it
+is worth keeping. The seed also reseeds every source, sink, channel and accelerator, so a run
+is repeated exactly from its seed.
+
+The classes are in ``dv/top/lmg_tb_random.sv`` (package ``lmg_tb_random``). Each part is
+randomized once per run with its own seed derived from the run's seed, so that a change in one
+part does not shift the draw of another. Arrays are not randomized, because Verilator 5.052
+mishandles their size constraints, and the contexts of a collective set-up are drawn one object
+at a time. The per-message stream still comes from the sources' own generator. A
+configuration class that is constructed and not randomized holds the fixed set-up of the
+directed tests (delay 16, no skew, no faults, 100% TVALID and TREADY, weights 0x1111), and no
+directed test uses these classes.
+
+The solver behind ``randomize()`` is z3, so the configuration drawn for a seed can change with
+the z3 version. The log of each run gives the configuration it drew.
+
+=========================== =========================================================================
+Class                       What is drawn, and the constraints that keep it legal
+=========================== =========================================================================
+``lmg_traffic_cfg``         Per port and tile: 50% to 100% of the run's message count (20 to 80),
+                            a VC mask (never VC 2 from A toward the engine-mode ports of B), a length
+                            class (1 to 8, 8 to 16, 17 to 32 or 1 to 32 granules), queue depth,
+                            TVALID rate and gaps, rounded TKEEP, over-long and cut messages (0% or
+                            up to 10%, 5% and 5%), TREADY rate, ``m_vc_ready`` toggling, and
+                            ``VC_WEIGHT`` (any value, 0 counts as 1)
+``lmg_fault_cfg``           Per channel: delay 1 to 40 cycles (the credit limit), lane skew 0 to 8
+                            (the deskew limit), lane reversal. On the channels that the run marks
+                            faulty, at least one of flit loss (0.1% to 1.2%), one bit flip per flit
+                            (1% to 10%), lane bit flips and lane bursts of 1 to 8 bytes, and bubbles.
+                            Bursts of 5 bytes or more and flit loss together stay under 1.2% of
+                            flits, below the default error-rate retrain threshold. On at most two
+                            heavy channels, dropped lane words (never with bubbles) and a forced
+                            lock loss (every lane corrupted for 300 cycles)
+``lmg_red_ctx_rand``        Per context: format, operation, 2 to 4 ranks on distinct ports, 1 to
+                            the set-up's maximum slots per rank, 1 to 16 chunks
+``lmg_red_setup_cfg``       1 to 16 contexts at ids spread over 0 to 255, at most 16 slots per
+                            rank so that no port's 256 slots are oversubscribed, a rank 0 delay, the
+                            accelerators' queue depth, and up to two armed residue errors
+``lmg_random_cfg``          The collective set-up in builds with the engine, which channels are
+                            faulty and heavy, when the mid-run events start, ``m_vc_ready`` of one
+                            VC held low at one sink for 200 to 2,000 cycles, and a software retrain
+                            of one port
+=========================== =========================================================================
+
+Besides the scoreboard and the model, the test fails if any message is not accepted and
+delivered exactly, if the results checked differ from the chunks times the four ports, if a
+reduction counter is off (``RESIDUES`` must equal the armed errors that issued), or if a fault
+kind that was drawn never happened on any channel. It also checks what the tiles report: a
+destroyed data flit must be followed by a counted replay, a flit with a single bit flip by a
+counted FEC correction, a dropped lane word by a retrain, a forced lock loss by a retrain at
+the receiving port and a software retrain by the ``retrain`` counter of its port.
 
 Security build
 ~~~~~~~~~~~~~~

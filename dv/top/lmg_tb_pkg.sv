@@ -1107,6 +1107,9 @@ package lmg_tb_pkg;
     longint naks;
     longint lock_events;
     longint bubbles;
+    longint bit_flips;
+    longint bursts;
+    longint drops;
     bit log_enable;
     lmg_flit_rec_t log[$];
     lmg_latency_probe probe;
@@ -1484,13 +1487,18 @@ package lmg_tb_pkg;
           int bit_index;
           bit_index = rng.range(0, LaneBits - 1);
           d[l][bit_index] = !d[l][bit_index];
+          bit_flips++;
         end
         if (rng.chance_ppm(burst_ppm)) begin
           int start;
           start = rng.range(0, LaneBits / 8 - burst_bytes);
           for (int b = 0; b < burst_bytes; b++) d[l][8*(start+b)+:8] ^= 8'(rng.range(1, 255));
+          bursts++;
         end
-        if (rng.chance_ppm(drop_ppm)) v[l] = 1'b0;
+        if (rng.chance_ppm(drop_ppm)) begin
+          v[l] = 1'b0;
+          drops++;
+        end
       end
       if (corrupt_left > 0) corrupt_left--;
 

@@ -2158,6 +2158,7 @@ module tb_top;
   `include "tb_tests_mut.svh"
   `include "tb_tests_sec.svh"
   `include "tb_tests_corner.svh"
+  `include "tb_tests_random.svh"
 
   //--------------------------------------------------------------------------------------------
   // Start-up and test selection
@@ -2263,6 +2264,15 @@ module tb_top;
       "corner_retrain_half_full": test_corner_retrain_half_full();
       "corner_rank0_held": test_corner_rank0_held();
       "corner_residue_last": test_corner_residue_last();
+      "random_regress": test_random_regress(int'(seed));
+      "random_regress_s1": test_random_regress(1);
+      "random_regress_s2": test_random_regress(2);
+      "random_regress_s3": test_random_regress(3);
+      "random_regress_s4": test_random_regress(4);
+      "random_regress_s5": test_random_regress(5);
+      "random_regress_s6": test_random_regress(6);
+      "random_regress_s7": test_random_regress(7);
+      "random_regress_s8": test_random_regress(8);
       default: lmg_tb_log::fail($sformatf("unknown test %s", test_name));
     endcase
     if (!test_done) lmg_tb_log::fail($sformatf("test %s returned without a verdict", test_name));

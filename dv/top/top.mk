@@ -18,8 +18,10 @@ TOP_RTL_PKGS := rtl/lmg_pkg.sv $(filter-out rtl/lmg_pkg.sv,$(wildcard rtl/*_pkg.
 TOP_RTL_LOCAL := $(TOP_RTL_PKGS) $(filter-out $(TOP_RTL_PKGS),$(wildcard rtl/*.sv))
 TOP_RTL_LIST := $(if $(TOP_RTL_F),$(TOP_RTL_F),$(TOP_BUILD)/rtl_local.f)
 
-TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/lmg_tb_cover.sv dv/top/tb_top.sv
-TOP_TB_INC := dv/top/tb_tests_mut.svh dv/top/tb_tests_sec.svh dv/top/tb_tests_corner.svh
+TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/lmg_tb_random.sv dv/top/lmg_tb_cover.sv \
+  dv/top/tb_top.sv
+TOP_TB_INC := dv/top/tb_tests_mut.svh dv/top/tb_tests_sec.svh dv/top/tb_tests_corner.svh \
+  dv/top/tb_tests_random.svh
 TOP_DPI_SRC := dv/top/lmg_ref_dpi.c dv/top/lmg_ref_aes.c
 
 # Compile the reduction lane and the AES pipeline once for all their instances. Verilator 5.052
@@ -43,7 +45,9 @@ TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_
   red_vc2_mixed red_throughput red_error_seeds red_residue red_bad_checksum corner_rank0_held \
   corner_residue_last
 TOP_TESTS_LONG := gbn_1e3
-TOP_TESTS_default := $(TOP_TESTS_LINK) $(TOP_TESTS_RED)
+# Constrained-random regression, one test per seed (random_regress_sN runs seed N)
+TOP_TESTS_RANDOM := $(addprefix random_regress_s,1 2 3 4 5 6 7 8)
+TOP_TESTS_default := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) $(TOP_TESTS_RANDOM)
 TOP_TESTS_link := $(TOP_TESTS_LINK)
 TOP_TESTS_sec := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) sec_reset_rekey sec_key_rotation sec_tag_attack
 TOP_TESTS := $(TOP_TESTS_$(TOP_CFG))
@@ -59,8 +63,10 @@ $(TOP_BUILD)/rtl_local.f: $(TOP_RTL_LOCAL)
 	@mkdir -p $(TOP_BUILD)
 	@printf '%s\n' $(TOP_RTL_LOCAL) > $@
 
-$(TOP_BUILD)/Vtb_top: $(TOP_RTL_LIST) $(TOP_RTL_LOCAL) $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_DPI_SRC) dv/lmg_hier.vlt \
-  dv/lmg_tb.vlt
+TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/lmg_tb_random.sv dv/top/lmg_tb_cover.sv \
+  dv/top/tb_top.sv
+TOP_TB_INC := dv/top/tb_tests_mut.svh dv/top/tb_tests_sec.svh dv/top/tb_tests_corner.svh \
+  dv/top/tb_tests_random.svh
 	@mkdir -p $(TOP_BUILD)
 	$(TOP_VERILATOR) $(TOP_JOBS) OPT_FAST=-O1 $(TOP_VFLAGS) -f $(TOP_RTL_LIST) $(TOP_TB_SRC) $(abspath $(TOP_DPI_SRC)) \
 	  > $(TOP_BUILD)/verilate.log 2>&1 || (tail -40 $(TOP_BUILD)/verilate.log; exit 1)

@@ -44,7 +44,7 @@ is a build option. Registers are on APB4.
 ## Build and test
 
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices and bitwuzla, eqy,
-ccache, and Python 3 with `venv`. The
+ccache, z3 (the solver behind `randomize()` in Verilator), and Python 3 with `venv`. The
 Python packages used for reference vectors (galois, reedsolo, NumPy, ml-dtypes, softfloatpy,
 cryptography) are installed into `build/venv` by `make venv`.
 
