@@ -421,8 +421,10 @@ delivered exactly, if the results checked differ from the chunks times the four 
 reduction counter is off (``RESIDUES`` must equal the armed errors that issued), or if a fault
 kind that was drawn never happened on any channel. It also checks what the tiles report: a
 destroyed data flit must be followed by a counted replay, a flit with a single bit flip by a
-counted FEC correction, a dropped lane word by a retrain, a forced lock loss by a retrain at
-the receiving port and a software retrain by the ``retrain`` counter of its port.
+counted FEC correction, a forced lock loss by a retrain at the receiving port and a software
+retrain by the ``retrain`` counter of its port. The specification does not say how the tile
+treats a cycle in which only some lanes are valid, so a dropped lane word is only required to
+happen, to lose no message and to leave the link active at the end.
 
 Security build
 ~~~~~~~~~~~~~~

@@ -194,9 +194,6 @@
       if (kind_seen[1] > 0 && total[TileA][5] + total[TileB][5] == 0) begin
         lmg_tb_log::fail("random_regress: single-bit flips but no FEC correction counted");
       end
-      if (kind_seen[4] > 0 && total[TileA][4] + total[TileB][4] == 0) begin
-        lmg_tb_log::fail("random_regress: lane words dropped but no retrain counted");
-      end
     end
     for (int t = 0; t < NumTiles; t++) begin
       for (int p = 0; p < NumPorts; p++) begin
