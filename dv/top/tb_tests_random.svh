@@ -126,8 +126,10 @@
     wait_links('1, 60000);
 
     // Every message and every result arrived, checked by the scoreboard and the model
+    // Sources also carry the accelerators' contributions, so those are taken off
     accepted = 0;
     for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) accepted += src[t][p].accepted_msgs;
+    for (int p = 0; p < NumPorts; p++) accepted -= accel[p].sent;
     lmg_tb_log::info($sformatf("random_regress: %0d of %0d messages accepted, %0d delivered exactly, %0d results checked",
                                accepted, want_messages, sb.delivered, red.results_checked));
     if (want_messages == 0 || accepted != want_messages || sb.delivered != want_messages) begin
