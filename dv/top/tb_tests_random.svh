@@ -36,6 +36,47 @@
     if (enabled && seen == 0) lmg_tb_log::fail($sformatf("random_regress: %s enabled but never happened", what));
   endtask
 
+  // Count the events of each fault kind over every channel
+  function automatic void random_fault_counts(lmg_random_cfg cfg, output bit kind_on[7], output longint kind_seen[7]);
+    kind_on = '{default: 1'b0};
+    kind_seen = '{default: 0};
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        kind_on[0] |= cfg.fault[t][p].use_loss;
+        kind_on[1] |= cfg.fault[t][p].use_flip;
+        kind_on[2] |= cfg.fault[t][p].use_bit_flip;
+        kind_on[3] |= cfg.fault[t][p].use_burst;
+        kind_on[4] |= cfg.fault[t][p].use_drop;
+        kind_on[5] |= cfg.fault[t][p].use_bubble;
+        kind_on[6] |= cfg.fault[t][p].lock_loss;
+        kind_seen[0] += chan[t][p].destroyed;
+        kind_seen[1] += chan[t][p].flipped;
+        kind_seen[2] += chan[t][p].bit_flips;
+        kind_seen[3] += chan[t][p].bursts;
+        kind_seen[4] += chan[t][p].drops;
+        kind_seen[5] += chan[t][p].bubbles;
+        kind_seen[6] += cfg.fault[t][p].lock_loss ? 1 : 0;
+      end
+    end
+  endfunction
+
+  // A short run can end before a rare fault fires, so the faults stay on until each has
+  task automatic random_wait_faults(lmg_random_cfg cfg);
+    bit kind_on[7];
+    longint kind_seen[7];
+    longint start;
+    start = cycle;
+    forever begin
+      bit missing;
+      random_fault_counts(cfg, kind_on, kind_seen);
+      missing = 1'b0;
+      foreach (kind_on[k]) if (kind_on[k] && kind_seen[k] == 0) missing = 1'b1;
+      if (!missing || cycle - start > 40000) break;
+      wait_cycles(64);
+    end
+    if (cycle != start) lmg_tb_log::info($sformatf("random_regress: faults kept on %0d cycles after the drain", cycle - start));
+  endtask
+
   task automatic test_random_regress(int unsigned run_seed);
     lmg_random_cfg cfg;
     lmg_red_ctx_cfg list[$];
@@ -120,8 +161,9 @@
       lmg_tb_log::info("random_regress: m_vc_ready released");
     end
 
-    // Drain under faults, then let every link settle without them
+    // Drain under faults, and keep them on until every drawn kind has happened at least once
     wait_drain(RandomDrainCycles);
+    random_wait_faults(cfg);
     clear_all_faults();
     wait_links('1, 60000);
 
@@ -150,26 +192,7 @@
     end
 
     // Every kind of fault that was drawn happened
-    kind_on = '{default: 1'b0};
-    kind_seen = '{default: 0};
-    for (int t = 0; t < NumTiles; t++) begin
-      for (int p = 0; p < NumPorts; p++) begin
-        kind_on[0] |= cfg.fault[t][p].use_loss;
-        kind_on[1] |= cfg.fault[t][p].use_flip;
-        kind_on[2] |= cfg.fault[t][p].use_bit_flip;
-        kind_on[3] |= cfg.fault[t][p].use_burst;
-        kind_on[4] |= cfg.fault[t][p].use_drop;
-        kind_on[5] |= cfg.fault[t][p].use_bubble;
-        kind_on[6] |= cfg.fault[t][p].lock_loss;
-        kind_seen[0] += chan[t][p].destroyed;
-        kind_seen[1] += chan[t][p].flipped;
-        kind_seen[2] += chan[t][p].bit_flips;
-        kind_seen[3] += chan[t][p].bursts;
-        kind_seen[4] += chan[t][p].drops;
-        kind_seen[5] += chan[t][p].bubbles;
-        kind_seen[6] += cfg.fault[t][p].lock_loss ? 1 : 0;
-      end
-    end
+    random_fault_counts(cfg, kind_on, kind_seen);
     random_fault_check("flit loss", kind_on[0], kind_seen[0]);
     random_fault_check("single flips per flit", kind_on[1], kind_seen[1]);
     random_fault_check("lane bit flips", kind_on[2], kind_seen[2]);
