@@ -419,7 +419,9 @@ Class                       What is drawn, and the constraints that keep it lega
 Besides the scoreboard and the model, the test fails if any message is not accepted and
 delivered exactly, if the results checked differ from the chunks times the four ports, if a
 reduction counter is off (``RESIDUES`` must equal the armed errors that issued), or if a fault
-kind that was drawn never happened on any channel. It also checks what the tiles report: a
+kind that was drawn never happened on any channel. A short run can drain before a rare fault
+fires, so after the drain the faults stay on, for at most 40,000 cycles, until every drawn
+kind has happened once. It also checks what the tiles report: a
 destroyed data flit must be followed by a counted replay, a flit with a single bit flip by a
 counted FEC correction, a forced lock loss by a retrain at the receiving port and a software
 retrain by the ``retrain`` counter of its port. The specification does not say how the tile
