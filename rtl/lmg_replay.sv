@@ -103,6 +103,8 @@ module lmg_replay
   logic [HalfBits-1:0] send_first;
   logic send_nak;
   logic last_nak_q;
+  seq_t last_ack_q;
+  logic ack_due;
   logic [1:0] credit_vc_q;
   logic tx_valid_q;
   logic tx_second_q;
@@ -235,7 +237,9 @@ module lmg_replay
   );
 
   // Build the header at send time
-  assign send_nak  = adv.nak_valid && !last_nak_q;
+  // Offer no NAK in resync, and none after a NAK header while the ACK has moved since it was sent
+  assign ack_due   = adv.ack_seq != last_ack_q;
+  assign send_nak  = adv.nak_valid && !link.resync && !(last_nak_q && ack_due);
   assign send_body = replay_go ? ram_rdata : (new_go ? new_flit.body : '0);
 
   always_comb begin
@@ -289,6 +293,7 @@ module lmg_replay
       replay_seq_q <= '0;
       replay_gbn_q <= 1'b0;
       last_nak_q   <= 1'b0;
+      last_ack_q   <= '0;
       credit_vc_q  <= '0;
     end else begin
       replay_sel_q <= replay_sel_d;
@@ -307,9 +312,16 @@ module lmg_replay
           next_seq_q <= new_flit.seq + 1'b1;
         end
       end
+      if (link.reinit) begin
+        last_nak_q <= 1'b0;
+        last_ack_q <= '0;
+      end
       if (select_slot) begin
         last_nak_q  <= send_nak;
         credit_vc_q <= credit_vc_q + 1'b1;
+        if (!send_nak) begin
+          last_ack_q <= adv.ack_seq;
+        end
       end
     end
   end
@@ -421,7 +433,7 @@ module lmg_replay
                            rx_header.credit_vc, rx_header.credit_limit, rx_header.reserved,
                            ctrl.enable, ctrl.fec_flag_only, ctrl.engine_mode, ctrl.retrain,
                            ctrl.vc_weight, ctrl.heartbeat_period, ctrl.error_window_log2,
-                           ctrl.error_threshold, ctrl.lock_loss_run};
+                           ctrl.error_threshold, ctrl.lock_loss_run, ctrl.training_timeout};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -479,9 +491,13 @@ module lmg_replay
                    !(op_rearm && replay_go && !replay_gbn_q && (replay_seq_q == op_seq)))
   else $error("lmg_replay: timer re-arm of the entry being replayed");
 
-  // Never two NAK headers in a row
-  assert property (@(posedge clk) disable iff (!rst_n) select_slot && last_nak_q |-> !send_nak)
-  else $error("lmg_replay: NAK header after a NAK header");
+  // No NAK header after a NAK header while an ACK is due, and none in resync
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   select_slot && last_nak_q && ack_due |-> !send_nak)
+  else $error("lmg_replay: NAK header after a NAK header while an ACK is due");
+
+  assert property (@(posedge clk) disable iff (!rst_n) select_slot && link.resync |-> !send_nak)
+  else $error("lmg_replay: NAK in a resync header");
 
   // The replay count never passes its limit
   assert property (@(posedge clk) disable iff (!rst_n)

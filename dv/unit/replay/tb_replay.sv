@@ -108,6 +108,10 @@ module tb_replay;
   lmg_rx_adv_t                  adv_prev;
   lmg_rx_ctl_t                  rx_prev;
   bit                           hdr_last_nak = 1'b0;
+  logic          [ SeqBits-1:0] hdr_last_ack = '0;
+  int                           nak_after_nak = 0;
+  int                           nak_held_resync = 0;
+  int                           nak_held_ack_due = 0;
   int                           hdr_vc = 0;
   int                           tb_ack = 0;
   int                           ack_hist                   [HistDepth];
@@ -220,7 +224,11 @@ module tb_replay;
   task automatic check_header(input lmg_header_t header);
     bit exp_nak;
     int distance;
-    exp_nak = adv_prev.nak_valid && !hdr_last_nak;
+    exp_nak = adv_prev.nak_valid && !link_prev.resync &&
+              !(hdr_last_nak && adv_prev.ack_seq != hdr_last_ack);
+    if (exp_nak && hdr_last_nak) nak_after_nak++;
+    if (adv_prev.nak_valid && link_prev.resync) nak_held_resync++;
+    if (adv_prev.nak_valid && !link_prev.resync && !exp_nak) nak_held_ack_due++;
     if (exp_nak) begin
       if (header.ack_type != AckNak || header.ack_seq != adv_prev.nak_seq) begin
         fail($sformatf(
@@ -242,6 +250,7 @@ module tb_replay;
       fail("nak_taken does not match the header");
     end
     hdr_last_nak = exp_nak;
+    if (!exp_nak) hdr_last_ack = adv_prev.ack_seq;
     if (header.credit_vc != 2'(hdr_vc) ||
         header.credit_limit != adv_prev.credit_limit[hdr_vc]) begin
       fail($sformatf(
@@ -473,6 +482,8 @@ module tb_replay;
 
   // Forget every sequence after a re-initialization
   task automatic model_reinit();
+    hdr_last_nak = 1'b0;
+    hdr_last_ack = '0;
     src_body.delete();
     accept_cycle.delete();
     src_next = 0;
@@ -665,8 +676,9 @@ module tb_replay;
     ctrl.replay_period = 16'(ctl_period);
     ctrl.replay_limit = 8'(ctl_limit);
 
-    // Own receive state, changed every cycle; a NAK offer waits until taken
-    adv.ack_seq = SeqBits'($urandom);
+    // Own receive state, the release pointer moving in half the cycles; a NAK offer waits
+    // until taken
+    if (chance(5000)) adv.ack_seq = SeqBits'($urandom);
     for (int v = 0; v < NumVcs; v++) begin
       adv.credit_limit[v] = CreditBits'($urandom);
     end
@@ -1324,6 +1336,11 @@ module tb_replay;
              list_max(all_nak_lat), all_nak_lat.size());
     $display("tb_replay: %0d NAK offers taken, %0d duplicates discarded by the peer", naks_taken,
              peer_dups);
+    $display("tb_replay: %0d NAK headers after a NAK header with no ACK due, NAK held back %0d times for a due ACK and %0d times in resync",
+             nak_after_nak, nak_held_ack_due, nak_held_resync);
+    if (nak_after_nak == 0 || nak_held_ack_due == 0 || nak_held_resync == 0) begin
+      fail("the NAK header rule was not exercised in every case");
+    end
     $display("PASS tb_replay");
     $finish;
   end
