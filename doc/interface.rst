@@ -270,9 +270,11 @@ Link management
 
 The link states are reset, training, resync, active and retrain (``STATUS.link_state`` values 0
 to 4). The training word format, lock rules and re-initialization handshake are given in the
-section Training and link states. A retrain is requested by software (``PORT_CTRL.retrain``), by the
-error-rate window, by a run of bad flits (loss of flit lock), by the heartbeat timeout, and by
-the replay progress limit. A retrain loses and duplicates nothing. A re-initialization (after a
+section Training and link states. Every state that waits on the peer is ended by a timer (see
+Time-outs), so a port without a peer keeps retrying training and reports it. A retrain is
+requested by software (``PORT_CTRL.retrain``), by the error-rate window, by a run of bad flits
+(loss of flit lock), by the heartbeat timeout, by the replay progress limit and by the training
+time-out in resync. A retrain loses and duplicates nothing. A re-initialization (after a
 core reset of either tile) discards replay, reorder and NAK state and restarts sequences at 0.
 Each receive buffer then keeps its complete messages, which are delivered in full, and drops
 a partial one at its tail. A message is presented on ``m_axis`` only when it is complete, so a
@@ -358,6 +360,7 @@ Training handshake
    equals the local fresh-init flag. After the condition has held for 32 consecutive cycles the
    port enters resync. If the condition drops, the count restarts.
 4. A confirmed training failure sends the port back to TS1 and clears its lock.
+5. A training time-out (see Time-outs) does the same.
 
 Because the peer must confirm 32 identical TS2 words, and each side requires the other's
 acknowledge to match its own fresh-init flag, both sides decide on the same re-initialization.
@@ -431,10 +434,75 @@ the first retrain cycle.
        every entry to resync.
    * - Peer retrain
      - The peer's TS1 words are confirmed
+   * - Training time-out
+     - In resync only: no CRC-good flit for ``TRAINING`` cycles since entering resync (0
+       disables)
 
 ``PORT_CTRL.enable`` low puts the port in the reset state in the next cycle from any state and holds the
 lanes idle from the cycle after. Sequence state is kept, so enabling the port again retrains
 without re-initialization unless the peer was reset.
+
+Time-outs
+~~~~~~~~~
+
+Each state that waits on the peer is ended by one of the timers below. A timer counts core
+clock cycles, and a period of 0 turns it off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State and wait
+     - Timer
+     - Register field, reset value
+     - On expiry
+   * - training or retrain, TS1 sent and no peer words confirmed
+     - Training timer, started on entering the state and on every expiry
+     - ``TRAINING`` bits 19:0, 65,536 cycles
+     - Training time-out
+   * - training or retrain, TS2 sent and the exit condition not held for 32 cycles
+     - Training timer, restarted on reaching TS2
+     - ``TRAINING`` bits 19:0, 65,536 cycles
+     - Training time-out
+   * - resync, no CRC-good flit received
+     - Heartbeat, started on entering resync
+     - ``HEARTBEAT`` bits 19:0, 4,096 cycles
+     - Retrain
+   * - resync, no CRC-good flit received
+     - Training timer, started on entering resync
+     - ``TRAINING`` bits 19:0, 65,536 cycles
+     - Retrain and training time-out
+   * - active, no CRC-good flit received
+     - Heartbeat
+     - ``HEARTBEAT`` bits 19:0, 4,096 cycles
+     - Retrain
+   * - active, flits unacknowledged
+     - Replay timer, restarted by ACK progress
+     - ``REPLAY`` bits 15:0, 256 cycles, and bits 23:16, 8 expiries
+     - Retrain after that many expiries without ACK progress
+   * - reset
+     - None, the port waits for ``PORT_CTRL.enable``
+     - None
+     - None
+
+The training timer expires when it has counted ``TRAINING`` cycles in one step. A training
+failure (an illegal lane order or skew) does not restart it, so a port that keeps failing also
+times out. In resync the heartbeat, with its reset value, expires first, and the training timer
+ends resync only when ``HEARTBEAT`` is 0 or longer than ``TRAINING``.
+
+A training time-out sets ``STATUS.training_failed``, increments the ``training_timeout``
+counter, sets ``IRQ_STATUS`` bit 19, and sends the port back to TS1 with its lock cleared, so
+training starts again at once. In training or retrain the port stays in its state. In resync it
+goes to retrain and the ``retrain`` counter increments as well. The port counts one time-out per
+period for as long as the peer stays away. ``training_failed`` clears when training next
+completes.
+
+A port that stays down still receives every result that the reduction engine multicasts to the
+ports in ``PORT_MASK``. The results wait in the port's result queue without loss, and when that
+queue is full (two results) the engine stalls for every port. The training time-out interrupt
+(``IRQ_ENABLE`` bit 19 of the port) is the signal for software to clear the port from
+``PORT_MASK``. The engine then resumes. Results already queued at the port stay there and leave
+if the link comes up later, so put the port back into ``PORT_MASK`` only after its link is
+active, and expect those older results first.
 
 Status
 ~~~~~~
@@ -449,7 +517,7 @@ Status
    * - ``lane_reversed``
      - Lane order in use
    * - ``training_failed``
-     - Set by a training failure, cleared when training completes
+     - Set by a training failure or a training time-out, cleared when training completes
    * - ``lane_skew``
      - Skew of each receive lane in cycles, from the last confirmed cycle
    * - ``peer_engine_mode``, ``peer_sec``
@@ -762,6 +830,9 @@ Offset          Name           Type Description
                                     (reset 64)
 0x014           LOCK_LOSS      RW   Bits 7:0 consecutive bad flits that request a retrain
                                     (reset 16)
+0x018           TRAINING       RW   Bits 19:0 cycles that a training step or resync may
+                                    wait before a training time-out (reset 65536, 0
+                                    disables)
 0x020           STATUS         RO   Bits 2:0 link state, 3 lanes reversed, 4 training
                                     failed, 5 peer in engine mode, 6 peer has security,
                                     31:16 measured skew of lane ``L`` in bits ``16+4L+3:16+4L``
@@ -795,6 +866,7 @@ i    Counter               Counts
 16   crc_error             Received flits whose CRC failed
 17   flit_received         Good data flits received, duplicates included
 18   flit_sent             Flits sent, null flits included
+19   training_timeout      Training time-outs
 ==== ===================== ================================================================
 
 Reduction block
@@ -804,7 +876,8 @@ Reduction block
 Offset              Name         Type Description
 =================== ============ ==== ===================================================
 0x000               RED_CTRL     RW   Bit 0 enable, reset 0
-0x004               PORT_MASK    RW   Bits 3:0 ports that receive results (reset 0xF)
+0x004               PORT_MASK    RW   Bits 3:0 ports that receive results (reset 0xF).
+                                      Clear a port whose training times out
 0x008               INJECT       RW   Bit 31 arm (self-clearing after the next issued
                                       beat), bits 9:8 ALU stage 0 to 2, bits 5:0 lane. The
                                       armed beat sees a residue error

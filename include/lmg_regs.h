@@ -40,6 +40,8 @@
 #define LMG_ERROR_WINDOW_LOG2(k) ((uint32_t)(k) & 0x1Fu)
 #define LMG_ERROR_THRESHOLD(n)   (((uint32_t)(n) & 0xFFFFu) << 16)
 #define LMG_PORT_LOCK_LOSS       0x014u
+#define LMG_PORT_TRAINING        0x018u
+#define LMG_TRAINING_TIMEOUT(c)  ((uint32_t)(c) & 0xFFFFFu)
 #define LMG_PORT_STATUS          0x020u
 #define LMG_STATUS_LINK_STATE(s) ((s) & 0x7u)
 #define LMG_STATUS_REVERSED      (1u << 3)
@@ -81,7 +83,8 @@ enum lmg_port_counter {
   LMG_CNT_CRC_ERROR = 16,
   LMG_CNT_FLIT_RECEIVED = 17,
   LMG_CNT_FLIT_SENT = 18,
-  LMG_NUM_PORT_COUNTERS = 19
+  LMG_CNT_TRAINING_TIMEOUT = 19,
+  LMG_NUM_PORT_COUNTERS = 20
 };
 
 /* Reduction block, offsets from LMG_RED_BASE */

@@ -4,7 +4,8 @@ module lmg_lsm
   import lmg_pkg::*;
   import lmg_phy_pkg::*;
 #(
-    parameter int unsigned Ts2Words = 32
+    parameter int unsigned Ts2Words = 32,
+    parameter int unsigned UncorrectableLead = 3
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -20,6 +21,7 @@ module lmg_lsm
     input  logic             local_sec,
     output lmg_link_ctl_t    link,
     output logic             retrain_event,
+    output logic             timeout_event,
     output lmg_port_status_t status,
     output lmg_phy_ctl_t     phy_ctl,
     input  lmg_phy_status_t  phy_status
@@ -30,12 +32,14 @@ module lmg_lsm
   localparam int unsigned RunBits = $bits(ctrl.lock_loss_run);
   localparam int unsigned ThresholdBits = $bits(ctrl.error_threshold);
   localparam int unsigned WindowCountBits = 32;
+  localparam int unsigned TrainBits = $bits(ctrl.training_timeout);
 
   typedef logic [ExitBits-1:0] exit_t;
   typedef logic [HeartbeatBits-1:0] heartbeat_t;
   typedef logic [RunBits-1:0] run_t;
   typedef logic [ThresholdBits:0] errors_t;
   typedef logic [WindowCountBits:0] window_t;
+  typedef logic [TrainBits-1:0] train_t;
 
   lmg_link_e           state;
   lmg_link_e           state_next;
@@ -57,6 +61,7 @@ module lmg_lsm
   logic                reinit;
   logic                reinit_next;
   logic                retrain_next;
+  logic                timeout_next;
 
   logic                flit_state;
   logic                peer_ready;
@@ -75,6 +80,12 @@ module lmg_lsm
   logic                lock_lost;
   logic          [1:0] flit_events;
   logic          [1:0] error_events;
+  logic                uncorrectable;
+
+  train_t              train_count;
+  logic                train_waiting;
+  logic                train_expired;
+  logic                train_clear;
 
   assign flit_state = (state == LinkResync) || (state == LinkActive);
 
@@ -88,7 +99,13 @@ module lmg_lsm
                              (heartbeat_count >= ctrl.heartbeat_period);
   assign lock_lost = (ctrl.lock_loss_run != '0) && (bad_run >= ctrl.lock_loss_run);
   assign trigger = ctrl.retrain || replay_retrain || heartbeat_expired || lock_lost ||
-                   window_exceeded || peer_restarted;
+                   window_exceeded || peer_restarted || train_expired;
+
+  // Bound every step of bring-up: TS1 without lock, TS2 without the exit, resync without a flit
+  assign train_waiting = (state == LinkTraining) || (state == LinkRetrain) ||
+                         (state == LinkResync);
+  assign train_expired = train_waiting && (ctrl.training_timeout != '0) &&
+                         (train_count >= ctrl.training_timeout);
 
   // Next link state
   always_comb begin
@@ -102,6 +119,7 @@ module lmg_lsm
     rewind_next          = 1'b0;
     reinit_next          = 1'b0;
     retrain_next         = 1'b0;
+    timeout_next         = 1'b0;
 
     unique case (state)
       LinkReset: begin
@@ -116,6 +134,12 @@ module lmg_lsm
       LinkTraining, LinkRetrain: begin
         if (restart) begin
           exit_count_next = '0;
+        end else if (train_expired) begin
+          training_failed_next = 1'b1;
+          timeout_next         = 1'b1;
+          ts_phase_next        = Ts1;
+          exit_count_next      = '0;
+          restart_next         = 1'b1;
         end else if (phy_status.fail) begin
           training_failed_next = 1'b1;
           ts_phase_next        = Ts1;
@@ -145,6 +169,10 @@ module lmg_lsm
           exit_count_next = '0;
           restart_next    = 1'b1;
           retrain_next    = 1'b1;
+          if (train_expired) begin
+            training_failed_next = 1'b1;
+            timeout_next         = 1'b1;
+          end
         end else if ((state == LinkResync) && rx_ctl.valid) begin
           state_next  = LinkActive;
           rewind_next = 1'b1;
@@ -167,7 +195,23 @@ module lmg_lsm
       rewind_next     = 1'b0;
       reinit_next     = 1'b0;
       retrain_next    = 1'b0;
+      timeout_next    = 1'b0;
       latch_peer      = 1'b0;
+    end
+  end
+
+  // Restart the bring-up timer on every state change, on reaching TS2 and on its own expiry. A
+  // training failure does not restart it, so a port that keeps failing also times out.
+  assign train_clear = (state_next != state) || timeout_next ||
+                       ((ts_phase == Ts1) && (ts_phase_next == Ts2));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      train_count <= '0;
+    end else if (train_clear) begin
+      train_count <= '0;
+    end else if (train_count != '1) begin
+      train_count <= train_count + train_t'(1);
     end
   end
 
@@ -184,6 +228,7 @@ module lmg_lsm
       rewind           <= 1'b0;
       reinit           <= 1'b0;
       retrain_event    <= 1'b0;
+      timeout_event    <= 1'b0;
     end else begin
       state           <= state_next;
       ts_phase        <= ts_phase_next;
@@ -194,6 +239,7 @@ module lmg_lsm
       rewind          <= rewind_next;
       reinit          <= reinit_next;
       retrain_event   <= retrain_next;
+      timeout_event   <= timeout_next;
       if (latch_peer) begin
         peer_engine_mode <= phy_status.ts.engine_mode;
         peer_sec         <= phy_status.ts.sec;
@@ -201,9 +247,27 @@ module lmg_lsm
     end
   end
 
-  // Count flit events, a good and a bad flit can end in the same cycle
-  assign flit_events = 2'(rx_ctl.valid) + 2'(crc_error) + 2'(fec_uncorrectable);
-  assign error_events = 2'(crc_error) + 2'(fec_uncorrectable);
+  // Delay the FEC verdict to the CRC result of the same flit. Arriving earlier, it would come
+  // ahead of the good flit before it, which would then end the bad run and move window limits.
+  if (UncorrectableLead == 0) begin : g_no_lead
+    assign uncorrectable = fec_uncorrectable;
+  end else begin : g_lead
+    logic [UncorrectableLead-1:0] lead_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lead_q <= '0;
+      end else begin
+        lead_q <= UncorrectableLead'({lead_q, fec_uncorrectable});
+      end
+    end
+
+    assign uncorrectable = lead_q[UncorrectableLead-1];
+  end
+
+  // Count flit events in flit order
+  assign flit_events = 2'(rx_ctl.valid) + 2'(crc_error) + 2'(uncorrectable);
+  assign error_events = 2'(crc_error) + 2'(uncorrectable);
 
   assign window_flits_next = window_flits + window_t'(flit_events);
   assign window_errors_next = (window_errors > errors_t'({ThresholdBits{1'b1}})) ?
@@ -235,7 +299,7 @@ module lmg_lsm
 
         // Run of bad flits
         if (rx_ctl.valid) begin
-          bad_run <= run_t'(fec_uncorrectable);
+          bad_run <= run_t'(uncorrectable);
         end else if (bad_run < ~run_t'(1)) begin
           bad_run <= bad_run + run_t'(error_events);
         end else begin
@@ -322,6 +386,13 @@ module lmg_lsm
 
   assert property (@(posedge clk) disable iff (!rst_n) !ctrl.enable |=> state == LinkReset)
   else $error("link up while disabled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   timeout_event |-> training_failed && (state inside {LinkTraining, LinkRetrain}))
+  else $error("training time-out outside training");
+
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_event |=> !timeout_event)
+  else $error("training time-out longer than one cycle");
 `endif
 
 endmodule

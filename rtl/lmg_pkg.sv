@@ -362,10 +362,12 @@ package lmg_pkg;
     logic [4:0]              error_window_log2;
     logic [15:0]             error_threshold;
     logic [7:0]              lock_loss_run;
+    logic [19:0]             training_timeout;
   } lmg_port_ctrl_t;
 
   // Port events, one-cycle pulses counted by the register block
   typedef struct packed {
+    logic training_timeout;
     logic flit_sent;
     logic flit_received;
     logic crc_error;

@@ -88,6 +88,7 @@ module lmg_port
   logic               flit_uncorrectable;
   lmg_port_status_t   lsm_status;
   logic               retrain_event;
+  logic               timeout_event;
   logic               replay_retrain;
   logic               tag_error;
 
@@ -254,6 +255,7 @@ module lmg_port
     .local_sec        (Cfg.EnableSec),
     .link             (link),
     .retrain_event    (retrain_event),
+    .timeout_event    (timeout_event),
     .status           (lsm_status),
     .phy_ctl          (phy_ctl),
     .phy_status       (phy_status)
@@ -350,6 +352,7 @@ module lmg_port
     events.go_back_n         = go_back_n;
     events.timer_expiry      = timer_expiry;
     events.retrain           = retrain_event;
+    events.training_timeout  = timeout_event;
     events.tkeep_error       = tkeep_error;
     events.overlength        = overlength;
     events.framing_error     = framing_error;

@@ -54,6 +54,7 @@ module lmg_regs
   localparam logic [9:0] PortHeartbeat = 10'h00C;
   localparam logic [9:0] PortErrorWindow = 10'h010;
   localparam logic [9:0] PortLockLoss = 10'h014;
+  localparam logic [9:0] PortTraining = 10'h018;
   localparam logic [9:0] PortStatus = 10'h020;
   localparam logic [9:0] PortSeq = 10'h024;
   localparam logic [9:0] PortIrqStatus = 10'h030;
@@ -68,6 +69,7 @@ module lmg_regs
   localparam logic [4:0] DefaultWindowLog2 = 5'd12;
   localparam logic [15:0] DefaultThreshold = 16'd64;
   localparam logic [7:0] DefaultLockLoss = 8'd16;
+  localparam logic [19:0] DefaultTrainingTimeout = 20'd65536;
 
   typedef enum logic [1:0] {
     RegIdle,
@@ -146,6 +148,7 @@ module lmg_regs
                          ctrl_q[port_index].error_window_log2};
           end
           PortLockLoss:    read_data = {24'd0, ctrl_q[port_index].lock_loss_run};
+          PortTraining:    read_data = {12'd0, ctrl_q[port_index].training_timeout};
           PortStatus: begin
             read_data = {port_status[port_index].lane_skew, 9'd0,
                          port_status[port_index].peer_sec,
@@ -255,6 +258,7 @@ module lmg_regs
         ctrl_q[p].error_window_log2 <= DefaultWindowLog2;
         ctrl_q[p].error_threshold   <= DefaultThreshold;
         ctrl_q[p].lock_loss_run     <= DefaultLockLoss;
+        ctrl_q[p].training_timeout  <= DefaultTrainingTimeout;
         irq_enable[p]               <= '0;
       end
       retrain_pulse <= '0;
@@ -288,6 +292,9 @@ module lmg_regs
           end
           PortLockLoss: begin
             ctrl_q[port_index].lock_loss_run <= core_wdata[7:0];
+          end
+          PortTraining: begin
+            ctrl_q[port_index].training_timeout <= core_wdata[19:0];
           end
           PortIrqEnable: begin
             irq_enable[port_index] <= core_wdata[NumPortEvents-1:0];

@@ -78,8 +78,18 @@ Link state machine
 
 ``lmg_lsm`` holds the link state (``lmg_link_e``), a TS1 or TS2 sub-state while training, the
 fresh-init flag and the retrain counters. All its outputs are decoded from registers. The state
-machine waits for the lane adapter's confirmation at every step and never times out during
-training, because a link without a peer must simply stay down.
+machine waits for the lane adapter's confirmation at every step, and one 20-bit training timer
+bounds each wait. The timer is cleared on every state change, on reaching TS2 and on its own
+expiry, and counts in training, retrain and resync. Its compare with ``TRAINING`` is one 20-bit
+magnitude compare on a register, so it adds no long path. An expiry in training or retrain takes
+the same path as a training failure (back to TS1, restart pulse to clear the lock) and pulses
+``timeout_event``. An expiry in resync is one more retrain trigger and pulses both events.
+
+The FEC decoder marks an uncorrectable flit three cycles before the CRC checker reports the
+flits around it, so the uncorrectable pulse would overtake the CRC-good pulse of the flit before
+it. That good pulse would then end a run of bad flits one flit late, and a flit would fall into
+the wrong error window. The state machine therefore delays the uncorrectable pulse by
+``UncorrectableLead`` cycles and sees every flit's verdict in flit order, one per flit.
 
 Parameters
 ~~~~~~~~~~
@@ -99,6 +109,10 @@ Parameters
      - ``Ts2Words``
      - 32
      - TS2 words sent after the exit condition holds, before flits
+   * - ``lmg_lsm``
+     - ``UncorrectableLead``
+     - 3
+     - Cycles by which ``fec_uncorrectable`` leads the CRC result of the same flit
 
 Ports of ``lmg_phy_adapt``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -165,7 +179,7 @@ Ports of ``lmg_lsm``
      - in
      - ``lmg_port_ctrl_t``
      - Reads ``enable``, ``engine_mode``, ``retrain``, ``heartbeat_period``,
-       ``error_window_log2``, ``error_threshold``, ``lock_loss_run``
+       ``error_window_log2``, ``error_threshold``, ``lock_loss_run``, ``training_timeout``
    * - ``rx_ctl``
      - in
      - ``lmg_rx_ctl_t``
@@ -194,6 +208,10 @@ Ports of ``lmg_lsm``
      - out
      - ``logic``
      - One pulse per retrain
+   * - ``timeout_event``
+     - out
+     - ``logic``
+     - One pulse per training time-out
    * - ``status``
      - out
      - ``lmg_port_status_t``
@@ -249,7 +267,12 @@ from zlib (``gen.py``). The testbench covers every skew 0 to 8 on each lane in b
 16 random skew sets, bubbles at 2 to 5 percent of cycles, software retrain, a flipped fresh-init
 or engine-mode bit with a bad CRC and with a good CRC in seven consecutive words, the heartbeat,
 lock loss, error window and replay triggers, disable and enable, a one-sided reset, an illegal
-lane order and a skew of nine.
+lane order and a skew of nine. For the training timer it silences one side: the other side
+must time out in TS1 every period plus one cycle, the silent side's own receiver must time out
+in TS2 one period plus one cycle after reaching TS2, and, with the heartbeat off and no good
+flit, a side in resync must retrain with a time-out one period plus one cycle after entering
+resync. Every time-out must come with ``training_failed`` set, and none may come while the
+period is 0.
 
 .. list-table::
    :header-rows: 1
@@ -262,6 +285,8 @@ lane order and a skew of nine.
      - 1 cycle
    * - Skew and order configurations brought up from reset
      - 53 (zero skew, 36 swept, 16 random)
+   * - Training time-out in TS1, in TS2 and in resync, period 700
+     - 701 cycles each
 
 The training word format and the training, resync and re-initialization rules are part of the
 interface specification (section Training and link states).

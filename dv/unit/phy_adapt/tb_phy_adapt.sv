@@ -49,6 +49,7 @@ module tb_phy_adapt;
   logic             [   Sides-1:0]               local_sec;
   lmg_link_ctl_t                                 link              [Sides];
   logic             [   Sides-1:0]               retrain_event;
+  logic             [   Sides-1:0]               timeout_event;
   lmg_port_status_t                              status            [Sides];
 
   for (genvar s = 0; s < Sides; s++) begin : gen_side
@@ -80,6 +81,7 @@ module tb_phy_adapt;
         .local_sec        (local_sec[s]),
         .link             (link[s]),
         .retrain_event    (retrain_event[s]),
+        .timeout_event    (timeout_event[s]),
         .status           (status[s]),
         .phy_ctl          (phy_ctl[s]),
         .phy_status       (phy_status[s])
@@ -96,6 +98,7 @@ module tb_phy_adapt;
   corrupt_e           corrupt_kind    [     Sides];
   int unsigned        corrupt_left    [     Sides];
   bit                 corrupt_ts2     [     Sides];
+  bit                 cut             [     Sides];
   lanes_t             channel_queue   [     Sides] [           $];
   lanes_t             channel_history [     Sides] [HistoryDepth];
 
@@ -121,6 +124,11 @@ module tb_phy_adapt;
   int unsigned        reinit_count    [     Sides];
   int unsigned        rewind_count    [     Sides];
   int unsigned        retrain_count   [     Sides];
+  int unsigned        timeout_count   [     Sides];
+  int unsigned        timeout_gap     [     Sides];
+  int unsigned        step_cycle      [     Sides];
+  lmg_link_e          step_state      [     Sides];
+  lmg_ts_phase_e      step_phase      [     Sides];
   int unsigned        ts_words        [     Sides] [           2];
   int unsigned        ack_words       [     Sides];
   bit                 have_index      [     Sides];
@@ -208,7 +216,10 @@ module tb_phy_adapt;
       int unsigned dst;
       dst = 1 - d;
       channel_queue[d].push_back('{valid: tx_lane_valid[d], data: tx_lane_data[d]});
-      if ((bubble_pct[d] != 0) && ($urandom_range(99) < bubble_pct[d])) begin
+      if (cut[d]) begin
+        void'(channel_queue[d].pop_front());
+        current = '0;
+      end else if ((bubble_pct[d] != 0) && ($urandom_range(99) < bubble_pct[d])) begin
         current = '0;
       end else begin
         current = channel_queue[d].pop_front();
@@ -433,6 +444,20 @@ module tb_phy_adapt;
         if (link[s].reinit) reinit_count[s]++;
         if (link[s].rewind) rewind_count[s]++;
         if (retrain_event[s]) retrain_count[s]++;
+
+        // Time from the last bring-up step (state change, TS2 reached, time-out) to a time-out
+        if (timeout_event[s]) begin
+          if (ctrl[s].training_timeout == '0) fail($sformatf("side %0d timed out while disabled", s));
+          if (!status[s].training_failed) fail($sformatf("side %0d timed out without training failed", s));
+          timeout_count[s]++;
+          timeout_gap[s] = cycle - step_cycle[s];
+        end
+        if (timeout_event[s] || link[s].state != step_state[s] ||
+            (phy_ctl[s].ts.phase == Ts2 && step_phase[s] == Ts1)) begin
+          step_cycle[s] = cycle;
+        end
+        step_state[s] = link[s].state;
+        step_phase[s] = phy_ctl[s].ts.phase;
         if (link[s].state == LinkActive) expect_fresh[s] = 1'b0;
         unique case (link[s].state)
           LinkResync: begin
@@ -712,6 +737,11 @@ module tb_phy_adapt;
       corrupt_kind[s] = CorruptNone;
       corrupt_left[s] = 0;
       suppress_ctl[s] = 1'b0;
+      cut[s] = 1'b0;
+      timeout_count[s] = 0;
+      step_cycle[s] = 0;
+      step_state[s] = LinkReset;
+      step_phase[s] = Ts1;
       bad_every[s] = 0;
       set_channel(s, 0, 0, 0, 0, 1'b0);
       for (int unsigned i = 0; i < HistoryDepth; i++) channel_history[s][i] = '0;
@@ -896,6 +926,69 @@ module tb_phy_adapt;
     end
     run_flits(200, "one-sided reset");
     $display("tb_phy_adapt: one-sided reset re-initialized both sides");
+
+    // Training time-out: side 1 goes silent, side 0 times out in TS1 and side 1 in TS2
+    begin
+      int unsigned timeout_before[Sides];
+      int unsigned period;
+      period = 700;
+      for (int unsigned s = 0; s < Sides; s++) begin
+        ctrl[s].training_timeout = 20'(period);
+        timeout_before[s] = timeout_count[s];
+      end
+      snapshot(counts);
+      cut[1] = 1'b1;
+      wait_retrain(0, 1000, "silent peer", waited);
+      waited = 0;
+      while (timeout_count[0] - timeout_before[0] < 3 || timeout_count[1] == timeout_before[1]) begin
+        wait_cycles(1);
+        waited++;
+        if (waited > 6 * period) fail("silent peer: no training time-out");
+        if (timeout_event[0] && timeout_count[0] > timeout_before[0] &&
+            (timeout_gap[0] < period || timeout_gap[0] > period + 2)) begin
+          fail($sformatf("TS1 time-out after %0d cycles, period %0d", timeout_gap[0], period));
+        end
+      end
+      if (timeout_gap[1] < period || timeout_gap[1] > period + 2) begin
+        fail($sformatf("TS2 time-out after %0d cycles, period %0d", timeout_gap[1], period));
+      end
+      if (!status[0].training_failed || !status[1].training_failed) begin
+        fail("training failed not set by the time-out");
+      end
+      if (retrain_count[0] - counts[0][2] != 1) fail("silent peer: time-out counted as a retrain");
+      $display("tb_phy_adapt: TS1 time-out every %0d cycles, TS2 time-out after %0d, period %0d",
+               timeout_gap[0], timeout_gap[1], period);
+      cut[1] = 1'b0;
+      wait_active(3000, "silent peer returns");
+      if (status[0].training_failed || status[1].training_failed) fail("training failed not cleared");
+
+      // Resync without a good flit and with the heartbeat off ends in a time-out and a retrain
+      ctrl[0].heartbeat_period = '0;
+      suppress_ctl[0] = 1'b1;
+      timeout_before[0] = timeout_count[0];
+      snapshot(counts);
+      ctrl[0].retrain = 1'b1;
+      @(negedge clk);
+      ctrl[0].retrain = 1'b0;
+      waited = 0;
+      while (timeout_count[0] == timeout_before[0]) begin
+        wait_cycles(1);
+        waited++;
+        if (waited > 3 * period) fail("resync: no time-out without the heartbeat");
+      end
+      if (step_state[0] != LinkRetrain || timeout_gap[0] < period || timeout_gap[0] > period + 2) begin
+        fail($sformatf("resync time-out after %0d cycles into state %0d", timeout_gap[0], step_state[0]));
+      end
+      if (retrain_count[0] - counts[0][2] != 2) begin
+        fail($sformatf("resync time-out: %0d retrains, expected 2", retrain_count[0] - counts[0][2]));
+      end
+      $display("tb_phy_adapt: resync time-out after %0d cycles retrains", timeout_gap[0]);
+      suppress_ctl[0] = 1'b0;
+      ctrl[0].heartbeat_period = 20'd600;
+      wait_active(3000, "resync time-out");
+      for (int unsigned s = 0; s < Sides; s++) ctrl[s].training_timeout = '0;
+      run_flits(100, "training time-outs");
+    end
 
     // Illegal lane order fails training and is reported
     set_channel(0, 0, 0, 0, 0, 1'b0);
