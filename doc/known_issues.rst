@@ -107,8 +107,6 @@ Weaknesses found by reasoning or probes
   forged, and every forged flit was CRC-good with clean codewords.
 * The rotation test checks the PSLVERR refusal for transmit slots only. The specification
   gives no rule for when a receive slot is in use.
-* A NAK can still go out in a resync header, and a NAK never directly follows another NAK
-  header. Both differ from the protocol model's rule 6 and cost performance only.
 * Training has no time-out, so a port without a peer stays in training. Mask it from the result
   multicast with ``PORT_MASK``.
 * The transmit path of the security unit adds two cycles, not one, because the tag must be in

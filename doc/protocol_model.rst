@@ -323,6 +323,22 @@ Slot order in the RTL
     cycle. The header is built in cycle 1 and sees the drain. The reorder
     RAM write and the update of ``top`` take effect at the end of cycle 1.
 
+How the RTL follows rule 6
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+lmg_rx_order offers one NAK at a time from its frontier and holds the offer until a header
+takes it. lmg_replay builds the header and decides whether the offer goes out. It sends the
+offered NAK unless the port is in resync, or the previous header carried a NAK and ``release``
+differs from the ACK of the last ACK header it sent. A held offer waits for the next header. Both
+bits survive a retrain and are cleared by a re-initialization, together with ``release``. An
+earlier RTL sent a NAK in resync and never sent two NAK headers in a row. Both cost only
+performance, and the model was not changed for this.
+
+The unit testbench of lmg_replay checks every header against this rule and fails unless the run
+sent a NAK header right after a NAK header with no ACK due, held a NAK back for a due ACK and
+held one back in resync. The ``protocol`` unit testbench fails on a NAK in a resync header and
+on two NAK headers while an ACK is due.
+
 Results
 -------
 
