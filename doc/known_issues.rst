@@ -107,8 +107,6 @@ Weaknesses found by reasoning or probes
   forged, and every forged flit was CRC-good with clean codewords.
 * The rotation test checks the PSLVERR refusal for transmit slots only. The specification
   gives no rule for when a receive slot is in use.
-* Training has no time-out, so a port without a peer stays in training. Mask it from the result
-  multicast with ``PORT_MASK``.
 * The transmit path of the security unit adds two cycles, not one, because the tag must be in
   the flit when lmg_replay takes it.
 * Mutant M011 is waived: it only delays lane lock by a few cycles after a bubble.

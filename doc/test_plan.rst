@@ -216,6 +216,54 @@ Test                       What it checks                                       
                            exact traffic
 ========================== ==================================================== ================
 
+Link management
+~~~~~~~~~~~~~~~
+
+Each retrain test runs traffic on every port and VC in both directions through its phases and
+ends with exact delivery. Every phase reads the ``retrain`` counter of every port of both tiles
+before and after, and fails unless only the ports that it aims at moved, by the expected count.
+The channel model's link controls are used here: a silent channel (no lane valid at all), a cut
+of a given number of whole flits that starts and ends at flit boundaries (and ends early when
+the transmitter leaves flit mode), and a pattern that destroys a fixed number of evenly spread
+flits in every run of a given length.
+
+========================== ==================================================== ================
+Test                       What it checks                                       Covers
+========================== ==================================================== ================
+``lsm_train_timeout``      Port 3 of B has no peer (both channels silent) and   Training
+                           is left in ``PORT_MASK`` with a ``TRAINING`` period  time-out,
+                           of 8,192 and its interrupt enabled. Collectives on   review row 2
+                           ports 0 to 2 stall the engine on port 3's result
+                           queue. The ``irq`` pin must rise, ``IRQ_SUMMARY``
+                           name port 3 only, ``IRQ_STATUS`` bit 19,
+                           ``training_timeout`` and ``STATUS`` training
+                           failed be set, and ``RESULTS`` stand still for
+                           1,000 cycles with results owed. Software then
+                           masks the port, and every collective completes
+                           exactly. The port must then time out a second
+                           time, with no retrain counted. Default build
+``lsm_error_window``       ``ERROR_WINDOW`` of 256 flits and threshold 8 on B   Error-rate
+                           port 0. 8 destroyed flits in every 256 for 16        trigger
+                           windows: every one counted bad, no retrain. 9 in
+                           every 256: B and A port 0 retrain once
+``lsm_lock_loss``          A run of ``LOCK_LOSS`` - 1 (15) destroyed flits:     Loss-of-lock
+                           all counted bad, no retrain. A run of 16: B and A    trigger
+                           port 1 retrain once
+``lsm_heartbeat``          With A's replay limit at 255, 2,028 whole flits cut  Heartbeat
+                           on A to B port 2 (4,057 cycles without a flit, below trigger
+                           the 4,096-cycle heartbeat): no retrain. 2,068 flits:
+                           B and A port 2 retrain once, not before 2,047 flits
+                           were cut
+``lsm_replay_limit``       A's heartbeat off, traffic from A on port 3 and B    Replay progress
+                           to A cut. A and B port 3 retrain once, A after at    trigger
+                           least ``REPLAY`` bits 23:16 timer expiries, while
+                           the cut was still running
+``lsm_sw_peer``            ``PORT_CTRL.retrain`` on A port 1: A and B port 1    Software and
+                           retrain once. B port 2 disabled for 200 cycles and   peer triggers
+                           enabled: A port 2 retrains on the peer's TS1 within
+                           1,000 cycles, B port 2 does not count a retrain
+========================== ==================================================== ================
+
 Resets
 ~~~~~~
 
@@ -512,6 +560,10 @@ NAK followed by a replay                             ``nak_latency``
 NAK-carrying flit lost, timer expiry                 ``acknak_loss``
 Nine or more holes NAKed, go-back-N                  ``burst12``, ``burst40``
 Retrain by software and by loss of lock              ``retrain_mid_traffic``
+Retrain by each trigger, at and beside its limit     ``lsm_error_window``, ``lsm_lock_loss``,
+                                                     ``lsm_heartbeat``, ``lsm_replay_limit``,
+                                                     ``lsm_sw_peer``
+Training time-out interrupt, engine stalled          ``lsm_train_timeout``
 Receive buffers more than half full at a core reset  ``reset_credit_hold_a``, ``reset_credit_hold_b``
 Receive buffers more than half full at a retrain     ``retrain_credit_hold``
 PSLVERR during core reset                            ``reset_apb_in_core_reset``

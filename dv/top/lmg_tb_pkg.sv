@@ -70,7 +70,8 @@ package lmg_tb_pkg;
     CntFecCorrected    = 15,
     CntCrcError        = 16,
     CntFlitReceived    = 17,
-    CntFlitSent        = 18
+    CntFlitSent        = 18,
+    CntTrainingTimeout = 19
   } lmg_counter_e;
 
   // Failure and progress reporting
@@ -1447,7 +1448,7 @@ package lmg_tb_pkg;
       end else if (locked) begin
         expect_second = 1'b1;
         cur_destroy = directed_destroy(lmg_header_t'(half[$bits(lmg_header_t)-1:0])) |
-                      (destroy_left > 0 || rng.chance_ppm(flit_error_ppm));
+                      (pattern_next() || destroy_left > 0 || rng.chance_ppm(flit_error_ppm));
         if (destroy_left > 0) destroy_left--;
         if (cur_destroy) begin
           // Hit all four codewords four times, beyond what RS(64,62) corrects
@@ -1478,6 +1479,7 @@ package lmg_tb_pkg;
       d = in_data;
       v = in_valid;
       monitor(cyc, in_data, in_valid, d);
+      link_cut(in_valid, v);
 
       // Damage lane words
       for (int l = 0; l < NumLanes; l++) begin
@@ -1702,6 +1704,60 @@ package lmg_tb_pkg;
         kill = 1'b1;
       end
       return kill;
+    // Link management controls
+    //------------------------------------------------------------------------------------------
+
+    // Send nothing at all, like a port without a peer
+    bit silent;
+
+    // Drop whole flits from the next flit boundary; a transmitter that leaves flit mode ends it
+    int cut_flits;
+    bit cutting;
+    longint flits_cut;
+
+    // Destroy pattern_count evenly spread flits in every pattern_period flits, so that every run
+    // of pattern_period consecutive flits holds exactly pattern_count destroyed ones
+    int unsigned pattern_period;
+    int unsigned pattern_count;
+    longint pattern_index;
+    longint pattern_destroyed;
+
+    function bit pattern_next();
+      longint i;
+      if (pattern_period == 0) return 1'b0;
+      i = pattern_index % longint'(pattern_period);
+      pattern_index++;
+      if ((i + 1) * longint'(pattern_count) / longint'(pattern_period) >
+          i * longint'(pattern_count) / longint'(pattern_period)) begin
+        pattern_destroyed++;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    // Called after the monitor, which has just set expect_second if this word is a first half
+    function void link_cut(logic [NumLanes-1:0] in_valid, inout logic [NumLanes-1:0] v);
+      if (silent) begin
+        v = '0;
+        return;
+      end
+      if (!locked) begin
+        cutting = 1'b0;
+        cut_flits = 0;
+        return;
+      end
+      if (in_valid === '1 && expect_second) begin
+        cutting = cut_flits > 0;
+        if (cutting) begin
+          cut_flits--;
+          flits_cut++;
+        end
+      end
+      if (cutting) v = '0;
+    endfunction
+
+    function bit cut_done();
+      return cut_flits == 0 && !cutting;
     endfunction
   endclass
 

@@ -1233,6 +1233,7 @@ module tb_top;
         reg_expect(t, port_reg(p, RegHeartbeat), 32'd4096, 32'h000F_FFFF);
         reg_expect(t, port_reg(p, RegErrorWindow), 32'h0040_000C, 32'hFFFF_001F);
         reg_expect(t, port_reg(p, RegLockLoss), 32'd16, 32'hFF);
+        reg_expect(t, port_reg(p, RegTraining), 32'd65536);
         reg_expect(t, port_reg(p, RegIrqEnable), 0);
         for (int i = 0; i < NumPortEvents; i++) begin
           if (lmg_counter_e'(i) inside {CntFlitSent, CntFlitReceived}) continue;
@@ -1241,6 +1242,9 @@ module tb_top;
         reg_write(t, port_reg(p, RegVcWeight), 32'h4321);
         reg_expect(t, port_reg(p, RegVcWeight), 32'h4321, 32'hFFFF);
         reg_write(t, port_reg(p, RegVcWeight), 32'h1111);
+        reg_write(t, port_reg(p, RegTraining), 32'hFFF0_1234);
+        reg_expect(t, port_reg(p, RegTraining), 32'h0000_1234);
+        reg_write(t, port_reg(p, RegTraining), 32'd65536);
       end
       if (TbCfg.EnableReduction) begin
         reg_expect(t, RedBase + RegRedPortMask, 32'hF, 32'hF);
@@ -2159,6 +2163,7 @@ module tb_top;
   `include "tb_tests_sec.svh"
   `include "tb_tests_corner.svh"
   `include "tb_tests_random.svh"
+  `include "tb_tests_lsm.svh"
 
   //--------------------------------------------------------------------------------------------
   // Start-up and test selection
@@ -2273,6 +2278,12 @@ module tb_top;
       "random_regress_s6": test_random_regress(6);
       "random_regress_s7": test_random_regress(7);
       "random_regress_s8": test_random_regress(8);
+      "lsm_train_timeout": test_lsm_train_timeout();
+      "lsm_error_window": test_lsm_error_window();
+      "lsm_lock_loss": test_lsm_lock_loss();
+      "lsm_heartbeat": test_lsm_heartbeat();
+      "lsm_replay_limit": test_lsm_replay_limit();
+      "lsm_sw_peer": test_lsm_sw_peer();
       default: lmg_tb_log::fail($sformatf("unknown test %s", test_name));
     endcase
     if (!test_done) lmg_tb_log::fail($sformatf("test %s returned without a verdict", test_name));

@@ -21,7 +21,7 @@ TOP_RTL_LIST := $(if $(TOP_RTL_F),$(TOP_RTL_F),$(TOP_BUILD)/rtl_local.f)
 TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/lmg_tb_random.sv dv/top/lmg_tb_cover.sv \
   dv/top/tb_top.sv
 TOP_TB_INC := dv/top/tb_tests_mut.svh dv/top/tb_tests_sec.svh dv/top/tb_tests_corner.svh \
-  dv/top/tb_tests_random.svh
+  dv/top/tb_tests_random.svh dv/top/tb_tests_lsm.svh
 TOP_DPI_SRC := dv/top/lmg_ref_dpi.c dv/top/lmg_ref_aes.c
 
 # Compile the reduction lane and the AES pipeline once for all their instances. Verilator 5.052
@@ -40,10 +40,11 @@ TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles laten
   retrain_mid_traffic retrain_mid_replay retrain_noisy reset_core_mid_traffic \
   reset_core_mid_message reset_credit_hold_a reset_credit_hold_b retrain_credit_hold \
   reset_apb_alone reset_first_access reset_apb_in_core_reset idle_gaps corner_wrap_replay \
-  corner_lost_ack corner_lost_nak corner_retrain_half_full
+  corner_lost_ack corner_lost_nak corner_retrain_half_full lsm_error_window lsm_lock_loss \
+  lsm_heartbeat lsm_replay_limit lsm_sw_peer
 TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_port_mask \
   red_vc2_mixed red_throughput red_error_seeds red_residue red_bad_checksum corner_rank0_held \
-  corner_residue_last
+  corner_residue_last lsm_train_timeout
 TOP_TESTS_LONG := gbn_1e3
 # Constrained-random regression, one test per seed (random_regress_sN runs seed N)
 TOP_TESTS_RANDOM := $(addprefix random_regress_s,1 2 3 4 5 6 7 8)
@@ -63,10 +64,8 @@ $(TOP_BUILD)/rtl_local.f: $(TOP_RTL_LOCAL)
 	@mkdir -p $(TOP_BUILD)
 	@printf '%s\n' $(TOP_RTL_LOCAL) > $@
 
-TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/lmg_tb_random.sv dv/top/lmg_tb_cover.sv \
-  dv/top/tb_top.sv
-TOP_TB_INC := dv/top/tb_tests_mut.svh dv/top/tb_tests_sec.svh dv/top/tb_tests_corner.svh \
-  dv/top/tb_tests_random.svh
+$(TOP_BUILD)/Vtb_top: $(TOP_RTL_LIST) $(TOP_RTL_LOCAL) $(TOP_TB_SRC) $(TOP_TB_INC) $(TOP_DPI_SRC) dv/lmg_hier.vlt \
+  dv/lmg_tb.vlt
 	@mkdir -p $(TOP_BUILD)
 	$(TOP_VERILATOR) $(TOP_JOBS) OPT_FAST=-O1 $(TOP_VFLAGS) -f $(TOP_RTL_LIST) $(TOP_TB_SRC) $(abspath $(TOP_DPI_SRC)) \
 	  > $(TOP_BUILD)/verilate.log 2>&1 || (tail -40 $(TOP_BUILD)/verilate.log; exit 1)
