@@ -90,6 +90,9 @@ flits around it, so the uncorrectable pulse would overtake the CRC-good pulse of
 it. That good pulse would then end a run of bad flits one flit late, and a flit would fall into
 the wrong error window. The state machine therefore delays the uncorrectable pulse by
 ``UncorrectableLead`` cycles and sees every flit's verdict in flit order, one per flit.
+Without the delay a run of ``LOCK_LOSS`` destroyed flits was counted one short and did not
+retrain. The top test ``lsm_lock_loss`` fails on a copy of the RTL built with
+``UncorrectableLead`` set to 0.
 
 Parameters
 ~~~~~~~~~~
