@@ -219,8 +219,8 @@ Test                       What it checks                                       
 Link management
 ~~~~~~~~~~~~~~~
 
-Each retrain test runs traffic on every port and VC in both directions through its phases and
-ends with exact delivery. Every phase reads the ``retrain`` counter of every port of both tiles
+Each retrain test runs traffic on every VC through its phases, on every port in both directions
+except in ``lsm_replay_limit``, and ends with exact delivery. Every phase reads the ``retrain`` counter of every port of both tiles
 before and after, and fails unless only the ports that it aims at moved, by the expected count.
 The channel model's link controls are used here: a silent channel (no lane valid at all), a cut
 of a given number of whole flits that starts and ends at flit boundaries (and ends early when
