@@ -1,6 +1,5 @@
 // Link management tests: training time-out and retrain triggers
 
-  localparam int RegTraining = 'h018;
   localparam logic [31:0] IrqTrainingTimeout = 32'(1) << int'(CntTrainingTimeout);
 
   // Snapshot of one counter on every port of both tiles

@@ -29,6 +29,7 @@ module tb_top;
   localparam int RegHeartbeat = 'h00C;
   localparam int RegErrorWindow = 'h010;
   localparam int RegLockLoss = 'h014;
+  localparam int RegTraining = 'h018;
   localparam int RegStatus = 'h020;
   localparam int RegSeq = 'h024;
   localparam int RegIrqStatus = 'h030;
