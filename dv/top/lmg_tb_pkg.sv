@@ -1635,6 +1635,9 @@ package lmg_tb_pkg;
       attack_cycle.push_back(c1);
       lmg_tb_log::info($sformatf("%s: seq %0d forged in byte %0d of slot %0d, CRC and parity rewritten", name, h.seq,
                                  byte_index, slot));
+    endfunction
+
+    //------------------------------------------------------------------------------------------
     // Directed faults of the corner tests, decided on the header of each first half
     //------------------------------------------------------------------------------------------
     int newest_seq = -1;
@@ -1704,6 +1707,9 @@ package lmg_tb_pkg;
         kill = 1'b1;
       end
       return kill;
+    endfunction
+
+    //------------------------------------------------------------------------------------------
     // Link management controls
     //------------------------------------------------------------------------------------------
 
