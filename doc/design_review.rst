@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and were given
 only the requirements and the plan. They worked concrete cases through it and reported faults
-that they could show. A second review of the plan added the three rows before the last, and
-the last row is a fault found later in simulation. The table keeps each failing case, its
+that they could show. A second review of the plan added the three rows before the last two, and
+the last two rows are faults found later in simulation. The table keeps each failing case, its
 severity, the fix now in the design or the reason for none, and the test or run that covers
 it. A test marked *not yet written* is listed in the known-issues document.
 
@@ -40,9 +40,9 @@ it. A test marked *not yet written* is listed in the known-issues document.
        keystream was not generated ahead, so receive and replay latency missed 22 and 24
        cycles. The receive CRC needs three cycles.
      - High
-     - Header fields go from the CRC check straight to replay and tx_pack. The receiver
-       generates keystream ahead for ``top`` and the oldest hole. The budget counts three
-       cycles for the receive CRC.
+     - Header fields go from the CRC check straight to replay and tx_pack. The budget counts
+       three cycles for the receive CRC. Decryption later moved to the in-order point (last
+       row), where keystream is generated ahead in release order.
      - Top test ``latency`` in the default and sec builds
    * - A null flit carried tx_pack's next sequence while the previous data flit was still in
        the security unit, so the receiver NAKed it after every idle gap.
@@ -129,3 +129,15 @@ it. A test marked *not yet written* is listed in the known-issues document.
        re-initialization is given in the interface specification, section Credits.
      - Top tests ``reset_credit_hold_a``, ``reset_credit_hold_b``, ``retrain_credit_hold``,
        unit test ``protocol`` (re-initializations at different times), proof ``tx_credit``
+   * - Found in simulation after the review: the receiver decrypted each flit on arrival and
+       generated keystream ahead only for ``top`` and the oldest hole. A replay of any other
+       hole waited for its keystream in a 16-entry queue that drained only in flit slots
+       without a good data flit, so the queue overflowed under replays at full rate.
+     - High
+     - The reorder buffer keeps ciphertext. GHASH runs on arrival beside the CRC check and its
+       result is folded into the tag slot. Decryption and the tag check sit at the in-order
+       output of lmg_rx_order, where keystream is generated in release order, and ``release``
+       moves past a flit only after its tag passes.
+     - Top tests ``replay_random``, ``burst12``, ``burst40``, ``retrain_credit_hold``,
+       ``sec_key_rotation`` and ``sec_tag_attack`` in the sec build, unit tests ``sec`` and
+       ``rx_order``, proof ``rx_reorder``

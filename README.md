@@ -112,19 +112,19 @@ The run has not been timed on a two-core machine. Its processor time divided by 
 ## Measured results
 
 Targets are those of the requirements. Figures come from the top-level tests of `make test`
-(two tiles back to back, channel delay 16 cycles each way, seed 1) in the default and link
-builds. The security build has not been measured yet (see the known issues). See `doc/known_issues.rst` for what is
-not met.
+(two tiles back to back, channel delay 16 cycles each way, seed 1). The first figure column
+is the default build (the link build gives the same link figures), the second the security
+build. See `doc/known_issues.rst` for what is not met.
 
-| Figure | Target | Measured | Make target (test) |
-| --- | --- | --- | --- |
-| Transmit latency, first `s_axis` beat to first lane word | at most 14 cycles | 10 to 11 cycles | `make test` (`latency`) |
-| Receive latency, first lane word to first `m_axis` beat | at most 22 cycles | 15 to 21 cycles | `make test` (`latency`) |
-| NAK received to first lane word of the replay | at most 24 cycles | 19 cycles | `make test` (`nak_latency`) |
-| Goodput at a post-FEC flit error rate of 1e-2, one VC | at least 95% of error-free | 98.8% (7.00 granules per cycle error-free) | `make test` (`goodput`) |
-| Goodput at a post-FEC flit error rate of 1e-2, mixed VCs | at least 95% of error-free | 93.8%, missed | `make test` (`goodput`) |
-| Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,426 flits, 181 destroyed) | `make test` (`gbn_1e3`) |
-| Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
-| Reduction results across two error seeds | bit-identical | identical (1,024 results) | `make test` (`red_error_seeds`) |
-| Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | not measured (run stopped at 9.3 GB in technology mapping) | `make synth` |
-| The same, per unit run alone (worst of `lmg_tx_pack`, `lmg_replay`, `lmg_fec` decoder, `lmg_crc` checker, `lmg_phy_adapt`, `lmg_red_out`) | at least 0 ps | 96.5 ps (`lmg_replay`), see `doc/synthesis.rst` | `make synth-UNIT` |
+| Figure | Target | Measured | Measured, security build | Make target (test) |
+| --- | --- | --- | --- | --- |
+| Transmit latency, first `s_axis` beat to first lane word | at most 14 cycles | 10 to 11 cycles | 12 to 13 cycles | `make test` (`latency`) |
+| Receive latency, first lane word to first `m_axis` beat | at most 22 cycles | 15 to 21 cycles | 16 to 22 cycles | `make test` (`latency`) |
+| NAK received to first lane word of the replay | at most 24 cycles | 19 cycles | 19 cycles | `make test` (`nak_latency`) |
+| Goodput at a post-FEC flit error rate of 1e-2, one VC | at least 95% of error-free | 98.8% (7.00 granules per cycle error-free) | 98.8% (6.50 granules per cycle error-free) | `make test` (`goodput`) |
+| Goodput at a post-FEC flit error rate of 1e-2, mixed VCs | at least 95% of error-free | 93.8%, missed | 93.2%, missed | `make test` (`goodput`) |
+| Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,426 flits, 181 destroyed, link build) | not run | `make test` (`gbn_1e3`) |
+| Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
+| Reduction results across two error seeds | bit-identical | identical (1,024 results) | identical | `make test` (`red_error_seeds`) |
+| Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | not measured (run stopped at 9.3 GB in technology mapping) | not run | `make synth` |
+| The same, per unit run alone (worst of `lmg_tx_pack`, `lmg_replay`, `lmg_fec` decoder, `lmg_crc` checker, `lmg_phy_adapt`, `lmg_red_out`) | at least 0 ps | 96.5 ps (`lmg_replay`), see `doc/synthesis.rst` | not run | `make synth-UNIT` |
