@@ -160,6 +160,9 @@ module tb_top;
   longint last_progress_cycle;
   longint mid_stalls;
   bit test_done;
+  bit test_go;        // the testbench is set up; the process of the named test starts
+  bit test_started;   // a test process matched the name
+  bit test_returned;  // that process returned
   int reset_cycles[NumTiles];
   bit sec_keys_loaded;
   bit sec_rekey_pending;
@@ -2222,72 +2225,90 @@ module tb_top;
     end
     tb_ready = 1'b1;
 
-    case (test_name)
-      "ref_selfcheck": test_ref_selfcheck();
-      "smoke": test_smoke();
-      "random_traffic": test_random_traffic();
-      "vc_stall": test_vc_stall();
-      "skew_bubbles": test_skew_bubbles();
-      "latency": test_latency();
-      "axis_rules": test_axis_rules();
-      "regs": test_regs();
-      "fec_bitflip": test_fec_bitflip();
-      "replay_random": test_replay_random();
-      "acknak_loss": test_acknak_loss();
-      "burst12": run_burst(12);
-      "burst40": run_burst(40);
-      "goodput": test_goodput();
-      "gbn_1e3": test_gbn_1e3();
-      "nak_latency": test_nak_latency();
-      "retrain_mid_traffic": test_retrain_mid_traffic();
-      "retrain_mid_replay": test_retrain_mid_replay();
-      "retrain_noisy": test_retrain_noisy();
-      "reset_core_mid_traffic": test_reset_core_mid_traffic();
-      "reset_core_mid_message": test_reset_core_mid_message();
-      "reset_credit_hold_a": credit_hold("reset_credit_hold_a", TileA, 1'b0);
-      "reset_credit_hold_b": credit_hold("reset_credit_hold_b", TileB, 1'b0);
-      "retrain_credit_hold": credit_hold("retrain_credit_hold", TileA, 1'b1);
-      "reset_apb_alone": test_reset_apb_alone();
-      "reset_first_access": test_reset_first_access();
-      "reset_apb_in_core_reset": test_reset_apb_in_core_reset();
-      "idle_gaps": test_idle_gaps();
-      "red_formats": test_red_formats();
-      "red_many_contexts": test_red_many_contexts();
-      "red_rank0_last": test_red_rank0_last();
-      "red_vc2_modes": test_red_vc2_modes();
-      "red_port_mask": test_red_port_mask();
-      "red_vc2_mixed": test_red_vc2_mixed();
-      "red_throughput": test_red_throughput();
-      "red_error_seeds": test_red_error_seeds();
-      "red_residue": test_red_residue();
-      "red_bad_checksum": test_red_bad_checksum();
-      "sec_reset_rekey": test_sec_reset_rekey();
-      "sec_key_rotation": test_sec_key_rotation();
-      "sec_tag_attack": test_sec_tag_attack();
-      "corner_wrap_replay": test_corner_wrap_replay();
-      "corner_lost_ack": test_corner_lost_ack();
-      "corner_lost_nak": test_corner_lost_nak();
-      "corner_retrain_half_full": test_corner_retrain_half_full();
-      "corner_rank0_held": test_corner_rank0_held();
-      "corner_residue_last": test_corner_residue_last();
-      "random_regress": test_random_regress(int'(seed));
-      "random_regress_s1": test_random_regress(1);
-      "random_regress_s2": test_random_regress(2);
-      "random_regress_s3": test_random_regress(3);
-      "random_regress_s4": test_random_regress(4);
-      "random_regress_s5": test_random_regress(5);
-      "random_regress_s6": test_random_regress(6);
-      "random_regress_s7": test_random_regress(7);
-      "random_regress_s8": test_random_regress(8);
-      "lsm_train_timeout": test_lsm_train_timeout();
-      "lsm_error_window": test_lsm_error_window();
-      "lsm_lock_loss": test_lsm_lock_loss();
-      "lsm_heartbeat": test_lsm_heartbeat();
-      "lsm_replay_limit": test_lsm_replay_limit();
-      "lsm_sw_peer": test_lsm_sw_peer();
-      default: lmg_tb_log::fail($sformatf("unknown test %s", test_name));
-    endcase
+    test_go = 1'b1;
+    #1ps;
+    if (!test_started) lmg_tb_log::fail($sformatf("unknown test %s", test_name));
+    wait (test_returned);
     if (!test_done) lmg_tb_log::fail($sformatf("test %s returned without a verdict", test_name));
   end
+
+  // Give each test a process of its own. Verilator inlines every task that a process calls into
+  // the coroutine of that process, so one process calling every test compiled as one C++
+  // function of about 160,000 lines.
+`define LMG_TEST_PROCESS(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_started = 1'b1; \
+      CALL; \
+      test_returned = 1'b1; \
+    end \
+  end
+
+  `LMG_TEST_PROCESS("ref_selfcheck", test_ref_selfcheck())
+  `LMG_TEST_PROCESS("smoke", test_smoke())
+  `LMG_TEST_PROCESS("random_traffic", test_random_traffic())
+  `LMG_TEST_PROCESS("vc_stall", test_vc_stall())
+  `LMG_TEST_PROCESS("skew_bubbles", test_skew_bubbles())
+  `LMG_TEST_PROCESS("latency", test_latency())
+  `LMG_TEST_PROCESS("axis_rules", test_axis_rules())
+  `LMG_TEST_PROCESS("regs", test_regs())
+  `LMG_TEST_PROCESS("fec_bitflip", test_fec_bitflip())
+  `LMG_TEST_PROCESS("replay_random", test_replay_random())
+  `LMG_TEST_PROCESS("acknak_loss", test_acknak_loss())
+  `LMG_TEST_PROCESS("burst12", run_burst(12))
+  `LMG_TEST_PROCESS("burst40", run_burst(40))
+  `LMG_TEST_PROCESS("goodput", test_goodput())
+  `LMG_TEST_PROCESS("gbn_1e3", test_gbn_1e3())
+  `LMG_TEST_PROCESS("nak_latency", test_nak_latency())
+  `LMG_TEST_PROCESS("retrain_mid_traffic", test_retrain_mid_traffic())
+  `LMG_TEST_PROCESS("retrain_mid_replay", test_retrain_mid_replay())
+  `LMG_TEST_PROCESS("retrain_noisy", test_retrain_noisy())
+  `LMG_TEST_PROCESS("reset_core_mid_traffic", test_reset_core_mid_traffic())
+  `LMG_TEST_PROCESS("reset_core_mid_message", test_reset_core_mid_message())
+  `LMG_TEST_PROCESS("reset_credit_hold_a", credit_hold("reset_credit_hold_a", TileA, 1'b0))
+  `LMG_TEST_PROCESS("reset_credit_hold_b", credit_hold("reset_credit_hold_b", TileB, 1'b0))
+  `LMG_TEST_PROCESS("retrain_credit_hold", credit_hold("retrain_credit_hold", TileA, 1'b1))
+  `LMG_TEST_PROCESS("reset_apb_alone", test_reset_apb_alone())
+  `LMG_TEST_PROCESS("reset_first_access", test_reset_first_access())
+  `LMG_TEST_PROCESS("reset_apb_in_core_reset", test_reset_apb_in_core_reset())
+  `LMG_TEST_PROCESS("idle_gaps", test_idle_gaps())
+  `LMG_TEST_PROCESS("red_formats", test_red_formats())
+  `LMG_TEST_PROCESS("red_many_contexts", test_red_many_contexts())
+  `LMG_TEST_PROCESS("red_rank0_last", test_red_rank0_last())
+  `LMG_TEST_PROCESS("red_vc2_modes", test_red_vc2_modes())
+  `LMG_TEST_PROCESS("red_port_mask", test_red_port_mask())
+  `LMG_TEST_PROCESS("red_vc2_mixed", test_red_vc2_mixed())
+  `LMG_TEST_PROCESS("red_throughput", test_red_throughput())
+  `LMG_TEST_PROCESS("red_error_seeds", test_red_error_seeds())
+  `LMG_TEST_PROCESS("red_residue", test_red_residue())
+  `LMG_TEST_PROCESS("red_bad_checksum", test_red_bad_checksum())
+  `LMG_TEST_PROCESS("sec_reset_rekey", test_sec_reset_rekey())
+  `LMG_TEST_PROCESS("sec_key_rotation", test_sec_key_rotation())
+  `LMG_TEST_PROCESS("sec_tag_attack", test_sec_tag_attack())
+  `LMG_TEST_PROCESS("corner_wrap_replay", test_corner_wrap_replay())
+  `LMG_TEST_PROCESS("corner_lost_ack", test_corner_lost_ack())
+  `LMG_TEST_PROCESS("corner_lost_nak", test_corner_lost_nak())
+  `LMG_TEST_PROCESS("corner_retrain_half_full", test_corner_retrain_half_full())
+  `LMG_TEST_PROCESS("corner_rank0_held", test_corner_rank0_held())
+  `LMG_TEST_PROCESS("corner_residue_last", test_corner_residue_last())
+  `LMG_TEST_PROCESS("random_regress", test_random_regress(int'(seed)))
+  `LMG_TEST_PROCESS("lsm_train_timeout", test_lsm_train_timeout())
+  `LMG_TEST_PROCESS("lsm_error_window", test_lsm_error_window())
+  `LMG_TEST_PROCESS("lsm_lock_loss", test_lsm_lock_loss())
+  `LMG_TEST_PROCESS("lsm_heartbeat", test_lsm_heartbeat())
+  `LMG_TEST_PROCESS("lsm_replay_limit", test_lsm_replay_limit())
+  `LMG_TEST_PROCESS("lsm_sw_peer", test_lsm_sw_peer())
+  initial begin
+    int unsigned run_seed;
+    wait (test_go);
+    if ($sscanf(test_name, "random_regress_s%d", run_seed) == 1 && run_seed >= 1 &&
+        run_seed <= 8) begin
+      test_started = 1'b1;
+      test_random_regress(run_seed);
+      test_returned = 1'b1;
+    end
+  end
+`undef LMG_TEST_PROCESS
 
 endmodule
