@@ -80,17 +80,17 @@ top-bin-%: $(BUILD)/venv/.done
 	@$(MAKE) --no-print-directory top-build top-vectors TOP_CFG=$*
 
 top_test_line = top_$(1)_$(2) $(BUILD)/top_$(1)/Vtb_top +test=$(2) +seed=1 $(RUN_SEED) \
-  $(subst $(TOP_BUILD),$(BUILD)/top_$(1),$(TOP_ARGS_$(2)))
+  $(subst $(TOP_BUILD),$(BUILD)/top_$(1),$(TOP_ARGS_$(2))) $(TOP_ARGS_$(1)_$(2))
 
-# Test list: the long link tests first so that they start first, then units, then the top-level
-# tests of each build
+# Test list: the long tests of the default build first so that they start first, then units,
+# then the top-level tests of each build
 TEST_UNITS  ?= $(UNITS)
 TEST_BUILDS ?= $(BUILDS)
 TEST_LIST   ?= $(BUILD)/tests.list
 test-list:
 	@mkdir -p $(BUILD)
 	@: > $(TEST_LIST)
-	@$(if $(filter link,$(TEST_BUILDS)),$(foreach t,$(TOP_TESTS_LONG),echo "$(call top_test_line,link,$(t))" >> $(TEST_LIST);))
+	@$(if $(filter default,$(TEST_BUILDS)),$(foreach t,$(TOP_TESTS_LONG),echo "$(call top_test_line,default,$(t))" >> $(TEST_LIST);))
 	@$(foreach u,$(TEST_UNITS),echo "unit_$(u) $(BUILD)/unit_$(u)/Vtb_$(u) $(RUN_SEED) +vectors=$(BUILD)/unit_$(u)/vectors" >> $(TEST_LIST);)
 	@$(foreach c,$(TEST_BUILDS),$(foreach t,$(TOP_TESTS_$(c)),echo "$(call top_test_line,$(c),$(t))" >> $(TEST_LIST);))
 

@@ -121,8 +121,8 @@ packages first.
    make -f Makefile top-test-long TOP_GBN_FLITS=200000
 
 A run is ``Vtb_top +test=NAME +seed=N +verilator+rand+reset+2 +verilator+seed+N``. Other
-plusargs are ``+vectors=FILE`` (``ref_selfcheck``), ``+flits=N`` (``gbn_1e3``, default
-200,000), ``+window=N`` (cycles measured by ``goodput`` and ``red_throughput``),
+plusargs are ``+vectors=FILE`` (``ref_selfcheck``), ``+flits=N`` (``gbn_1e3``, 200,000
+in the default build and 20,000 in the link and security builds), ``+window=N`` (cycles measured by ``goodput`` and ``red_throughput``),
 ``+switches=N`` and ``+flit_error_ppm=N`` (``sec_key_rotation``, default 3 switches per
 direction at 10,000 ppm), ``+max_cycles=N`` (run budget, default 2,000,000) and
 ``+stall_cycles=N`` (watchdog, default 20,000 cycles without a delivery, a result or an APB
@@ -200,8 +200,9 @@ Test                       What it checks                                       
 ``goodput``                Port 0 at full rate, one VC and then mixed VCs,      Goodput target,
                            error-free and at a flit error rate of 1e-2 both     review row 8
                            ways; ratio at least 0.95
-``gbn_1e3``                200,000 flits at 1e-3 on port 0; ``go_back_n``       Go-back-N target
-                           counters of both tiles read zero
+``gbn_1e3``                200,000 flits at 1e-3 on port 0 (20,000 in the link  Go-back-N target
+                           and security builds); ``go_back_n`` counters of
+                           both tiles read zero
 ``nak_latency``            Twenty single flit losses; NAK arrival at A to the   Replay latency
                            replayed flit on A's lanes, at most 24 cycles        target
 ``retrain_mid_traffic``    Software retrain on one port and loss of lock on     Lossless

@@ -4,6 +4,7 @@ TOP_CFG ?= $(or $(CFG),default)
 TOP_BUILD := $(or $(BUILD),build)/top_$(TOP_CFG)
 TOP_SEED ?= 1
 TOP_GBN_FLITS ?= 200000
+TOP_GBN_FLITS_SHORT ?= 20000
 TOP_TIMEOUT ?= 900
 TOP_PYTHON ?= $(or $(BUILD),build)/venv/bin/python
 TOP_VERILATOR ?= dv/verilate.sh
@@ -49,13 +50,17 @@ TOP_TESTS_LONG := gbn_1e3
 # Constrained-random regression, one test per seed (random_regress_sN runs seed N)
 TOP_TESTS_RANDOM := $(addprefix random_regress_s,1 2 3 4 5 6 7 8)
 TOP_TESTS_default := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) $(TOP_TESTS_RANDOM)
-TOP_TESTS_link := $(TOP_TESTS_LINK)
-TOP_TESTS_sec := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) sec_reset_rekey sec_key_rotation sec_tag_attack
+TOP_TESTS_link := $(TOP_TESTS_LINK) gbn_1e3
+TOP_TESTS_sec := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) gbn_1e3 sec_reset_rekey sec_key_rotation \
+  sec_tag_attack
 TOP_TESTS := $(TOP_TESTS_$(TOP_CFG))
 
-# Extra plusargs per test
+# Extra plusargs per test, then per build and test. The go-back-N soak runs at its full size in
+# the default build and shorter in the link and security builds, where it checks function only.
 TOP_ARGS_ref_selfcheck := +vectors=$(TOP_BUILD)/ref_vectors.txt
-TOP_ARGS_gbn_1e3 := +flits=$(TOP_GBN_FLITS)
+TOP_ARGS_default_gbn_1e3 := +flits=$(TOP_GBN_FLITS)
+TOP_ARGS_link_gbn_1e3 := +flits=$(TOP_GBN_FLITS_SHORT)
+TOP_ARGS_sec_gbn_1e3 := +flits=$(TOP_GBN_FLITS_SHORT)
 
 # top-run-<test> stays off .PHONY, because make skips pattern rules for phony targets
 .PHONY: top-build top-vectors top-test top-test-long
@@ -82,7 +87,7 @@ top-vectors: $(TOP_BUILD)/ref_vectors.txt
 top-run-%: $(TOP_BUILD)/Vtb_top $(TOP_BUILD)/ref_vectors.txt
 	@echo "top: running $* ($(TOP_CFG), seed $(TOP_SEED))"
 	@timeout $(TOP_TIMEOUT) $(TOP_BUILD)/Vtb_top +test=$* +seed=$(TOP_SEED) \
-	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_ARGS_$*) \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_ARGS_$*) $(TOP_ARGS_$(TOP_CFG)_$*) \
 	  +verilator+coverage+file+$(TOP_BUILD)/$*.dat \
 	  > $(TOP_BUILD)/$*.log 2>&1; \
 	if grep -q "^PASS $*$$" $(TOP_BUILD)/$*.log; then echo "PASS $* ($(TOP_CFG))"; \
