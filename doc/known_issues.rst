@@ -141,14 +141,6 @@ Weaknesses found by reasoning or probes
   ``lmg_red_lane`` exists for this reason. The ports (``lmg_port``, eight instances in the
   top-level testbench) take type parameters, so they are kept out of line as one class
   (``no_inline``) instead, which compiles their C++ once.
-* The test program of the top-level testbench (``tb_top.sv`` and its included test files)
-  compiles into one C++ coroutine of about 158,000 lines in the default build, because
-  Verilator inlines every test task into the initial block. Its single compile ran for over
-  20 minutes in CI and sets the length of the top-level build stages. Verilator's
-  ``no_inline_task`` was tried and refused, because the test tasks read testbench variables.
-  Moving the tests into classes would split the compile.
-* Go-back-N at 1e-3 is measured in the link build only (``gbn_1e3``). The default and security
-  builds do not run it.
 * ``make ci`` has not been timed on two cores. The last run took 20 minutes and 112 minutes of
   processor time on eight cores, so a two-core run should take about an hour. One run on
   another day took 48 minutes and 321 minutes of processor time, with the top-level tests

@@ -123,7 +123,7 @@ build. See `doc/known_issues.rst` for what is not met.
 | NAK received to first lane word of the replay | at most 24 cycles | 19 cycles | 19 cycles | `make test` (`nak_latency`) |
 | Goodput at a post-FEC flit error rate of 1e-2, one VC | at least 95% of error-free | 98.8% (7.00 granules per cycle error-free) | 98.8% (6.50 granules per cycle error-free) | `make test` (`goodput`) |
 | Goodput at a post-FEC flit error rate of 1e-2, mixed VCs | at least 95% of error-free | 93.8%, missed | 93.2%, missed | `make test` (`goodput`) |
-| Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,426 flits, 181 destroyed, link build) | not run | `make test` (`gbn_1e3`) |
+| Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,651 flits, 181 destroyed) | not yet run (the security build runs 20,000 flits) | `make test` (`gbn_1e3`) |
 | Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
 | Reduction results across two error seeds | bit-identical | identical (1,024 results) | identical | `make test` (`red_error_seeds`) |
 | Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | not measured (run stopped at 9.3 GB in technology mapping) | not run | `make synth` |
