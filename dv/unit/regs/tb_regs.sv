@@ -21,6 +21,7 @@ module tb_regs;
   localparam logic [9:0] PortHeartbeat = 10'h00C;
   localparam logic [9:0] PortErrorWindow = 10'h010;
   localparam logic [9:0] PortLockLoss = 10'h014;
+  localparam logic [9:0] PortTraining = 10'h018;
   localparam logic [9:0] PortStatus = 10'h020;
   localparam logic [9:0] PortSeq = 10'h024;
   localparam logic [9:0] PortIrqStatus = 10'h030;
@@ -30,7 +31,7 @@ module tb_regs;
 
   localparam logic [15:0] RedBase = 16'h4000;
   localparam logic [15:0] SecBase = 16'h8000;
-  localparam int unsigned NumRw = 7;
+  localparam int unsigned NumRw = 8;
   localparam logic [31:0] EventMask = 32'((64'd1 << NumPortEvents) - 1);
 
   logic                                     clk;
@@ -275,11 +276,12 @@ module tb_regs;
 
   // Model of the read-write port registers: offset, writable bits, reset value
   logic [9:0]  rw_offset[NumRw] = '{PortCtrl, PortVcWeight, PortReplay, PortHeartbeat,
-                                    PortErrorWindow, PortLockLoss, PortIrqEnable};
+                                    PortErrorWindow, PortLockLoss, PortIrqEnable, PortTraining};
   logic [31:0] rw_mask[NumRw] = '{32'h0000_0007, 32'h0000_FFFF, 32'h00FF_FFFF, 32'h000F_FFFF,
-                                  32'hFFFF_001F, 32'h0000_00FF, EventMask};
+                                  32'hFFFF_001F, 32'h0000_00FF, EventMask, 32'h000F_FFFF};
   logic [31:0] rw_reset[NumRw] = '{32'h0000_0001, 32'h0000_1111, 32'h0008_0100, 32'h0000_1000,
-                                   32'h0040_000C, 32'h0000_0010, 32'h0000_0000};
+                                   32'h0040_000C, 32'h0000_0010, 32'h0000_0000,
+                                   32'h0001_0000};
   logic [31:0] rw_value[NumPorts][NumRw];
   logic [31:0] scratch_value;
 
@@ -294,7 +296,8 @@ module tb_regs;
         c.heartbeat_period !== rw_value[port][3][19:0] ||
         c.error_window_log2 !== rw_value[port][4][4:0] ||
         c.error_threshold !== rw_value[port][4][31:16] ||
-        c.lock_loss_run !== rw_value[port][5][7:0]) begin
+        c.lock_loss_run !== rw_value[port][5][7:0] ||
+        c.training_timeout !== rw_value[port][7][19:0]) begin
       $fatal(1, "tb_regs: port %0d control outputs %h differ from the written registers", port,
              c);
     end
@@ -576,7 +579,7 @@ module tb_regs;
     $display("tb_regs: unmapped addresses and read-only registers");
     expect_error(1'b0, 16'h0010, "unused global offset");
     expect_error(1'b1, 16'h0FFC, "unused global offset");
-    expect_error(1'b0, port_addr(1, 10'h018), "unused port offset");
+    expect_error(1'b0, port_addr(1, 10'h01C), "unused port offset");
     expect_error(1'b0, port_addr(2, PortCounterBase + 10'(4 * NumPortEvents)),
                  "counter past the last");
     expect_error(1'b0, 16'h2000, "unused block");
