@@ -2,8 +2,9 @@
 """AES-256-GCM flit vectors for the lmg_sec unit testbench.
 
 Writes keys.hex (key and salt per key set) and records.hex (one flit per line) into the
-directory given as the first argument. Ciphertext and tags come from the AESGCM class of the
-cryptography package.
+directory given as the first argument. Ciphertext, tags and E(K, J0) come from the AESGCM class
+of the cryptography package. E(K, J0) is the tag of an empty message with no AAD, because GHASH
+of an all-zero length block is zero.
 """
 
 import os
@@ -41,39 +42,50 @@ def random_desc(rng):
     return value.to_bytes(DESC_BYTES, "little")
 
 
+def new_key(rng):
+    return bytes(rng.randrange(256) for _ in range(32)), rng.randrange(1 << 32)
+
+
+def make_records(rng, keys, plan):
+    lines = []
+    for key_set, slot, first, number in plan:
+        key, salt = keys[key_set]
+        cipher = AESGCM(key)
+        for ext in range(first, first + number):
+            desc = random_desc(rng)
+            plain = bytes(rng.randrange(256) for _ in range(DATA_SLOTS * SLOT_BYTES))
+            nonce = salt.to_bytes(4, "big") + ext.to_bytes(8, "big")
+            sealed = cipher.encrypt(nonce, plain, aad_bytes(ext, slot, desc))
+            ciphertext, tag = sealed[:-16], sealed[-16:]
+            tag_mask = cipher.encrypt(nonce, b"", None)
+            value = slot
+            value |= ext << 8
+            value |= int.from_bytes(desc, "little") << 72
+            value |= int.from_bytes(plain, "little") << 152
+            value |= int.from_bytes(ciphertext, "little") << (152 + 1664)
+            value |= int.from_bytes(tag, "little") << (152 + 2 * 1664)
+            value |= int.from_bytes(tag_mask, "little") << (152 + 2 * 1664 + 128)
+            lines.append(f"{value:0934x}\n")
+    return lines
+
+
 def main():
     out_dir = sys.argv[1]
     os.makedirs(out_dir, exist_ok=True)
     rng = random.Random(SEED)
 
-    keys = []
-    for _ in range(3):
-        keys.append((bytes(rng.randrange(256) for _ in range(32)), rng.randrange(1 << 32)))
+    # Draw the keys and records
+    keys = [new_key(rng) for _ in range(3)]
+    lines = make_records(rng, keys, PLAN)
+
+    # Write the key sets and records
     with open(os.path.join(out_dir, "keys.hex"), "w") as handle:
         for key, salt in keys:
             handle.write(f"{key.hex()}{salt:08x}\n")
     print(f"gen: {len(keys)} key sets")
-
-    count = 0
     with open(os.path.join(out_dir, "records.hex"), "w") as handle:
-        for key_set, slot, first, number in PLAN:
-            key, salt = keys[key_set]
-            cipher = AESGCM(key)
-            for ext in range(first, first + number):
-                desc = random_desc(rng)
-                plain = bytes(rng.randrange(256) for _ in range(DATA_SLOTS * SLOT_BYTES))
-                nonce = salt.to_bytes(4, "big") + ext.to_bytes(8, "big")
-                sealed = cipher.encrypt(nonce, plain, aad_bytes(ext, slot, desc))
-                ciphertext, tag = sealed[:-16], sealed[-16:]
-                value = slot
-                value |= ext << 8
-                value |= int.from_bytes(desc, "little") << 72
-                value |= int.from_bytes(plain, "little") << 152
-                value |= int.from_bytes(ciphertext, "little") << (152 + 1664)
-                value |= int.from_bytes(tag, "little") << (152 + 2 * 1664)
-                handle.write(f"{value:0902x}\n")
-                count += 1
-    print(f"gen: {count} flit records written to {out_dir}")
+        handle.writelines(lines)
+    print(f"gen: {len(lines)} flit records written to {out_dir}")
 
 
 if __name__ == "__main__":

@@ -8,11 +8,13 @@ module tb_sec;
   localparam int DataSlots = NumSlots - 1;
   localparam int SlotBits = 128;
   localparam int DataBits = DataSlots * SlotBits;
-  localparam int RecordBits = 8 + 64 + 80 + 2 * DataBits + 128;
+  localparam int RecordBits = 8 + 64 + 80 + 2 * DataBits + 2 * 128;
   localparam int KeySetBits = 256 + 32;
   localparam int WatchdogCycles = 200000;
   localparam int FirstSlotOne = 1100;
   localparam int FirstAfterReinit = 1240;
+  localparam int BehindWrap = 1020;
+  localparam int BehindWrapAfter = 1040;
   localparam int TxReadyPercent = 80;
   localparam int InOrderLatency = 7;
 
@@ -31,7 +33,13 @@ module tb_sec;
     logic [DataBits-1:0]     plain;
     logic [DataBits-1:0]     cipher;
     logic [127:0]            tag;
+    logic [127:0]            tag_mask;
   } record_t;
+
+  typedef struct {
+    int index;
+    int corrupt;
+  } arrival_t;
 
 
   logic                   clk;
@@ -71,6 +79,7 @@ module tb_sec;
   lmg_reg_rsp_t           reg_rsp;
   logic                   irq;
   logic                   tag_error;
+  logic                   duplicate;
 
   int                     tx_expect    [$];
   int                     tx_checked;
@@ -93,6 +102,10 @@ module tb_sec;
   int                     tx_latency;
   int                     rx_latency_max;
   int                     rx_latency_min;
+  arrival_t               arrivals     [$];
+  int                     tag_slots_checked;
+  int                     duplicates_seen;
+  int                     slot_key_set [4];
 
   lmg_sec u_dut (
     .clk         (clk),
@@ -146,7 +159,7 @@ module tb_sec;
     .nak_seq      (nak_seq),
     .release_seq  (release_seq),
     .flit_received(),
-    .duplicate    (),
+    .duplicate    (duplicate),
     .out_of_window(),
     .nak_sent     ()
   );
@@ -246,11 +259,13 @@ module tb_sec;
       waited++;
       if (waited > 1000) $fatal(1, "tb_sec: key slot %0d never became valid", index);
     end while (value[0] !== 1'b1);
+    slot_key_set[index] = key_set;
     $display("tb_sec: cycle %0d key set %0d loaded into slot index %0d", cycle, key_set, index);
   endtask
 
   // Transmit one record
   task automatic send_tx(input int index);
+    int waited;
     @(negedge clk);
     tx_in = '0;
     tx_in.valid = 1'b1;
@@ -259,9 +274,12 @@ module tb_sec;
     for (int s = 0; s < DataSlots; s++) tx_in.body.slots[s] = data_slot(records[index].plain, s);
     tx_expect.push_back(index);
     #1;
+    waited = 0;
     while (!tx_in_ready) begin
       @(negedge clk);
       #1;
+      waited++;
+      if (waited > 2000) $fatal(1, "tb_sec: record %0d not taken for 2000 cycles", index);
     end
     @(posedge clk);
     #1 tx_in.valid = 1'b0;
@@ -290,13 +308,16 @@ module tb_sec;
 
   // Send a flit as two halves on consecutive cycles, the way the FEC decoder passes it on
   task automatic send_rx_flit(input logic [FlitBits-1:0] flit, input int index, input bit null_flit,
-                              input bit expect_good, input int gap);
+                              input int corrupt, input int gap);
+    bit expect_good;
     lmg_header_t header;
     header = flit_header(flit);
+    expect_good = corrupt == 0;
     @(negedge clk);
     rx_half = '{valid: 1'b1, second: 1'b0, data: flit[HalfBits-1:0]};
     @(negedge clk);
     rx_half = '{valid: 1'b1, second: 1'b1, data: flit[FlitBits-1:HalfBits]};
+    arrivals.push_back('{index: null_flit ? -1 : index, corrupt: corrupt});
     if (!null_flit && !sent_cycle.exists(records[index].ext)) sent_cycle[records[index].ext] = cycle - 1;
     if (!null_flit && expect_good && (rx_last_ext == '1 || records[index].ext > rx_last_ext))
       rx_last_ext = records[index].ext;
@@ -310,7 +331,26 @@ module tb_sec;
   endtask
 
   task automatic send_rx(input int index, input int corrupt, input int gap);
-    send_rx_flit(rx_flit(index, corrupt), index, 1'b0, corrupt == 0, gap);
+    send_rx_flit(rx_flit(index, corrupt), index, 1'b0, corrupt, gap);
+  endtask
+
+  // Send again a flit released before the sequence wrap, once the release point is past the wrap
+  task automatic send_behind_wrap(input int index);
+    logic [63:0] ext;
+    logic [63:0] release_at;
+    int dropped_before;
+    ext = records[index].ext;
+    release_at = u_dut.release_ext;
+    if (release_at[63:SeqBits] != ext[63:SeqBits] + 1 || release_at[SeqBits-1:0] >= ext[SeqBits-1:0])
+      $fatal(1, "tb_sec: record %0d (extended sequence %0d) is not behind release %0d across the wrap",
+             index, ext, release_at);
+    $display("tb_sec: cycle %0d record %0d sent again behind release %0d across the wrap", cycle,
+             index, release_at);
+    dropped_before = duplicates_seen;
+    send_rx(index, 0, 0);
+    repeat (4) @(negedge clk);
+    if (duplicates_seen != dropped_before + 1)
+      $fatal(1, "tb_sec: record %0d sent behind the release was not dropped as a duplicate", index);
   endtask
 
   task automatic send_rx_null(input logic [SeqBits-1:0] seq);
@@ -320,7 +360,7 @@ module tb_sec;
     header = '0;
     header.seq = seq;
     flit[47:0] = header;
-    send_rx_flit(flit, -1, 1'b1, 1'b1, 0);
+    send_rx_flit(flit, -1, 1'b1, 0, 0);
   endtask
 
   // Transmit checker
@@ -346,6 +386,30 @@ module tb_sec;
       tx_checked++;
       if (tx_checked % 200 == 0) $display("tb_sec: cycle %0d %0d transmit flits checked", cycle, tx_checked);
     end
+  end
+
+  // Slot 13 of each data flit to the reorder unit holds the tag XOR S, which is E(K, J0) of the
+  // package for an intact flit. A flipped ciphertext bit changes S, so those flits are skipped.
+  always @(posedge clk) begin
+    if (rst_n && rx_out.valid) begin
+      arrival_t arrival;
+      logic [127:0] expected;
+      if (arrivals.size() == 0) $fatal(1, "tb_sec: flit to the reorder unit that was never sent");
+      arrival = arrivals.pop_front();
+      if (arrival.index >= 0 && rx_out.good && flit_header(rx_out.data).data &&
+          arrival.corrupt != 1) begin
+        expected = records[arrival.index].tag_mask;
+        if (arrival.corrupt == 2) expected[100] = ~expected[100];
+        if (rx_out.data[slot_bit(TagSlot)+:SlotBits] !== expected)
+          $fatal(1, "tb_sec: record %0d tag slot to the reorder unit\n got %h\n exp %h",
+                 arrival.index, rx_out.data[slot_bit(TagSlot)+:SlotBits], expected);
+        tag_slots_checked++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && duplicate) duplicates_seen++;
   end
 
   // Transmit latency of the first flit after a key load, handshake to output valid
@@ -445,6 +509,7 @@ module tb_sec;
       records[i].plain  = record_words[i][152+:DataBits];
       records[i].cipher = record_words[i][152+DataBits+:DataBits];
       records[i].tag    = record_words[i][152+2*DataBits+:128];
+      records[i].tag_mask = record_words[i][152+2*DataBits+128+:128];
     end
     for (int k = 0; k < NumKeySets; k++) begin
       if ($isunknown(key_words[k])) $fatal(1, "tb_sec: key set %0d not read", k);
@@ -460,6 +525,8 @@ module tb_sec;
     tx_latency = -1;
     rx_latency_max = 0;
     rx_latency_min = 1000;
+    tag_slots_checked = 0;
+    duplicates_seen = 0;
     rx_next_ext = 0;
     rx_base_index = 0;
     rx_base_ext = 0;
@@ -502,6 +569,7 @@ module tb_sec;
         for (int i = 0; i < FirstSlotOne; i++) begin
           send_rx(i, 0, (i % 7 == 3) ? 3 : 0);
           if (i == 500) send_rx_null(SeqBits'(501));
+          if (i == BehindWrapAfter) send_behind_wrap(BehindWrap);
         end
       end
     join
@@ -577,6 +645,14 @@ module tb_sec;
     if (irq !== 1'b0) $fatal(1, "tb_sec: interrupt not cleared");
     $display("tb_sec: %0d tag errors counted, interrupt checked", tag_errors_expected);
 
+    // Staged salts read back as loaded
+    for (int index = 0; index < 4; index++) begin
+      reg_read(AddrSlotBase + 14'(index * 'h40) + 14'h20, value);
+      if (value !== key_words[slot_key_set[index]][31:0] || value == '0)
+        $fatal(1, "tb_sec: SALT of slot index %0d reads 0x%08h, expected non-zero 0x%08h", index,
+               value, key_words[slot_key_set[index]][31:0]);
+    end
+
     // Phase 3: re-initialization drops every key and holds data back
     @(negedge clk);
     link.reinit = 1'b1;
@@ -585,6 +661,12 @@ module tb_sec;
     ack_enable = 1'b0;
     ack_seq_sent = '0;
     expect_status(32'h0F, 32'h00, "keys invalid after re-initialization");
+    for (int index = 0; index < 4; index++) begin
+      reg_read(AddrSlotBase + 14'(index * 'h40) + 14'h20, value);
+      if (value !== '0)
+        $fatal(1, "tb_sec: SALT of slot index %0d reads 0x%08h after re-initialization", index, value);
+    end
+    $display("tb_sec: staged salts cleared by the re-initialization");
     tx_in = '0;
     tx_in.valid = 1'b1;
     repeat (100) begin
@@ -622,8 +704,11 @@ module tb_sec;
     if (tag_errors_seen != tag_errors_expected)
       $fatal(1, "tb_sec: %0d tag errors, expected %0d", tag_errors_seen, tag_errors_expected);
 
-    $display("tb_sec: %0d transmit and %0d receive flits checked, %0d tag errors", tx_checked,
-             rx_checked, tag_errors_seen);
+    if (arrivals.size() != 0) $fatal(1, "tb_sec: %0d flits never reached the reorder unit", arrivals.size());
+    if (tag_slots_checked < rx_checked)
+      $fatal(1, "tb_sec: %0d tag slots checked for %0d flits delivered", tag_slots_checked, rx_checked);
+    $display("tb_sec: %0d transmit and %0d receive flits checked, %0d tag errors, %0d tag slots checked",
+             tx_checked, rx_checked, tag_errors_seen, tag_slots_checked);
     $display("tb_sec: receive latency %0d to %0d cycles, first half to in-order output, %0d refused loads",
              rx_latency_min, rx_latency_max, refusals);
     if (refusals != 5) $fatal(1, "tb_sec: %0d refused loads, expected 5", refusals);
