@@ -25,6 +25,11 @@ PLAN = [
     (2, 0, 0, 20),
 ]
 
+# Drawn after the records above, so that their vectors stay as they were
+LATE_PLAN = [
+    (3, 0, 0, 20),
+]
+
 
 def aad_bytes(ext, slot, desc):
     return ext.to_bytes(8, "big") + bytes([slot]) + desc
@@ -77,6 +82,8 @@ def main():
     # Draw the keys and records
     keys = [new_key(rng) for _ in range(3)]
     lines = make_records(rng, keys, PLAN)
+    keys.append(new_key(rng))
+    lines += make_records(rng, keys, LATE_PLAN)
 
     # Write the key sets and records
     with open(os.path.join(out_dir, "keys.hex"), "w") as handle:

@@ -3,8 +3,8 @@
 module tb_sec;
   import lmg_pkg::*;
 
-  localparam int NumRecords = 1260;
-  localparam int NumKeySets = 3;
+  localparam int NumRecords = 1280;
+  localparam int NumKeySets = 4;
   localparam int DataSlots = NumSlots - 1;
   localparam int SlotBits = 128;
   localparam int DataBits = DataSlots * SlotBits;
@@ -13,6 +13,7 @@ module tb_sec;
   localparam int WatchdogCycles = 200000;
   localparam int FirstSlotOne = 1100;
   localparam int FirstAfterReinit = 1240;
+  localparam int FirstSameSlot = 1260;
   localparam int BehindWrap = 1020;
   localparam int BehindWrapAfter = 1040;
   localparam int TxReadyPercent = 80;
@@ -694,15 +695,45 @@ module tb_sec;
     reg_write(AddrCtrl, 32'h0);
     fork
       begin
-        for (int i = FirstAfterReinit; i < NumRecords; i++) send_tx(i);
+        for (int i = FirstAfterReinit; i < FirstSameSlot; i++) send_tx(i);
       end
       begin
-        for (int i = FirstAfterReinit; i < NumRecords; i++) send_rx(i, 0, 0);
+        for (int i = FirstAfterReinit; i < FirstSameSlot; i++) send_rx(i, 0, 0);
       end
     join
     wait_drained();
     if (tag_errors_seen != tag_errors_expected)
       $fatal(1, "tb_sec: %0d tag errors, expected %0d", tag_errors_seen, tag_errors_expected);
+
+    // Phase 4: re-initialization with streams under slot 0 looked ahead, and slot 0 again after it
+    if (!(u_dut.u_rx.fifo_valid_q[0] && u_dut.u_rx.fifo_q[0].slot == 1'b0))
+      $fatal(1, "tb_sec: no receive stream under slot 0 looked ahead before the re-initialization");
+    if (!(u_dut.u_tx.fifo_valid_q[0] && u_dut.u_tx.fifo_q[0].req.slot == 1'b0))
+      $fatal(1, "tb_sec: no transmit stream under slot 0 looked ahead before the re-initialization");
+    @(negedge clk);
+    link.reinit = 1'b1;
+    @(negedge clk);
+    link.reinit = 1'b0;
+    expect_status(32'h0F, 32'h00, "keys invalid after the second re-initialization");
+    rx_next_ext = 0;
+    rx_base_index = FirstSameSlot;
+    rx_base_ext = 0;
+    rx_last_ext = '1;
+    sent_cycle.delete();
+    load_key(0, 3);
+    load_key(2, 3);
+    fork
+      begin
+        for (int i = FirstSameSlot; i < NumRecords; i++) send_tx(i);
+      end
+      begin
+        for (int i = FirstSameSlot; i < NumRecords; i++) send_rx(i, 0, 0);
+      end
+    join
+    wait_drained();
+    if (tag_errors_seen != tag_errors_expected)
+      $fatal(1, "tb_sec: %0d tag errors, expected %0d", tag_errors_seen, tag_errors_expected);
+    $display("tb_sec: phase 4 done, slot 0 used again after the re-initialization");
 
     if (arrivals.size() != 0) $fatal(1, "tb_sec: %0d flits never reached the reorder unit", arrivals.size());
     if (tag_slots_checked < rx_checked)
