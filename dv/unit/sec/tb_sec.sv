@@ -391,6 +391,8 @@ module tb_sec;
 
   // Slot 13 of each data flit to the reorder unit holds the tag XOR S, which is E(K, J0) of the
   // package for an intact flit. A flipped ciphertext bit changes S, so those flits are skipped.
+  // The extended sequence is defined only within 512 flits of the release point, so a flit
+  // further away, which only a stalled receive path lets the testbench send, is skipped too.
   always @(posedge clk) begin
     if (rst_n && rx_out.valid) begin
       arrival_t arrival;
@@ -398,7 +400,8 @@ module tb_sec;
       if (arrivals.size() == 0) $fatal(1, "tb_sec: flit to the reorder unit that was never sent");
       arrival = arrivals.pop_front();
       if (arrival.index >= 0 && rx_out.good && flit_header(rx_out.data).data &&
-          arrival.corrupt != 1) begin
+          arrival.corrupt != 1 && records[arrival.index].ext + 512 > rx_next_ext &&
+          records[arrival.index].ext < rx_next_ext + 512) begin
         expected = records[arrival.index].tag_mask;
         if (arrival.corrupt == 2) expected[100] = ~expected[100];
         if (rx_out.data[slot_bit(TagSlot)+:SlotBits] !== expected)
