@@ -114,6 +114,26 @@ M029    Killed by a new case in ``tb_tx_pack``: VC 0 with weight 2 is refilled u
         waiting VC 1 message.
 M041    The strobe of each byte is copied nine times into an eight-bit slice, and the extra copy
         is cut off. eqy proved the mutated ``lmg_regs`` equivalent.
+M048    Killed by a new bound in ``tb_sec``: a flit that the transmit path does not take within
+        2,000 cycles ends the test. Before it, the stalled transmit path left the test waiting
+        for the 200,000-cycle watchdog, and the run passed the 300-second wall-clock limit.
+M049    Survived, not waived. The in-order stage passes slot 13 of the plaintext as all ones
+        instead of zero. No specification gives a value for that slot, because descriptor 13 of
+        every data flit is zero in the security build and the unpacker reads only slots with a
+        valid descriptor, so no test of the tile can see it. ``lmg_sec`` shows it on
+        ``plain_body``, so eqy cannot prove the module equivalent either.
+M052    Killed by a new check in ``tb_sec``: slot 13 of each data flit to the reorder unit must
+        hold E(K, J0) from the cryptography package, and a flit from before the sequence wrap is
+        sent again once the release point has passed the wrap. The fault places that flit in
+        the next wrap instead of the previous one.
+M053    Waived. After a re-initialization ``since_q`` of each transmit slot starts at all ones
+        instead of zero. It is read only while ``used_q`` of the slot is set, and the write that
+        sets ``used_q`` also clears ``since_q``, so no port ever shows the difference. eqy cannot
+        prove it, because the register itself differs and eqy compares registers by name. A run
+        of ``equiv.sh`` was also stopped during partitioning after about four minutes, because
+        the flattened ``lmg_sec_tx`` holds the eight AES pipelines of its keystream generator.
+M054    Killed by a new check in ``tb_sec``: the staged salts must read back as loaded before a
+        re-initialization and as zero after it, as the interface specification states.
 ======= ==========================================================================================
 
 Equivalence proofs
@@ -645,3 +665,176 @@ unit test build and the M041 proof (115 seconds with eqy's default of one job pe
 second draw therefore adds about 1,950 seconds of processor time to ``make mutants``, four
 times what the 30 rows of the first draw took in the last CI run. A quieter machine should
 take less, which has not been measured.
+
+Third draw
+~~~~~~~~~~
+
+The third draw (``d3``, 12 rows, 6 control and 6 datapath) covers the security unit: its top
+level, transmit and receive paths, receive hash, key engine, keystream generator, register
+window, GHASH, AES and S-box files, listed as unit ``sec`` in ``units.txt``. The draw fell on
+the key engine, the in-order stage, the receive hash, the keystream generator, the transmit
+path and the register window. Its test is ``tb_sec``, which checks ciphertexts, tags, E(K, J0)
+and plaintexts against the AESGCM class of the Python ``cryptography`` package (see the
+security unit design). No other unit test holds the security RTL, and the top-level testbench
+of the security build was not run for these rows. The rows were drawn and committed before
+any of them was run:
+
+.. code-block:: sh
+
+   dv/mutants/draw.py list sec
+   dv/mutants/draw.py draw d3 12 sec
+
+As above, every fault below is a deliberate test bug, planted only in its own copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 16 8 12 48
+
+   * - Row
+     - Unit (test)
+     - Line
+     - Class
+     - Operator
+     - Planted fault and result
+   * - M043
+     - sec (``tb_sec``)
+     - ``lmg_sec_keys.sv:174``
+     - control
+     - drop_not
+     - Old: ``multiply_q <= !multiply_q;``
+
+       New: ``multiply_q <= multiply_q;``
+
+       Result: **killed** (tb_sec: key slot 0 never became valid)
+   * - M044
+     - sec (``tb_sec``)
+     - ``lmg_sec_rx.sv:124``
+     - control
+     - invert_condition
+     - Old: ``end else if (reinit) begin``
+
+       New: ``end else if (!(reinit)) begin``
+
+       Result: **killed** (tb_sec: record 1020 (extended sequence 1020) is not behind release 0 across the wrap)
+   * - M045
+     - sec (``tb_sec``)
+     - ``lmg_sec_rx.sv:96``
+     - control
+     - stuck_at_zero
+     - Old: ``in_ready[k] = avail_valid && avail_slot == 1'(k) && !reinit && !key_change;``
+
+       New: ``in_ready[k] = 1'b0;``
+
+       Result: **killed** (tb_sec: record 1020 (extended sequence 1020) is not behind release 0 across the wrap)
+   * - M046
+     - sec (``tb_sec``)
+     - ``lmg_sec_rx.sv:102``
+     - control
+     - and_or
+     - Old: ``assign flush     = reinit || key_change || mismatch;``
+
+       New: ``assign flush     = reinit && key_change || mismatch;``
+
+       Result: **killed** (lmg_sec_rx: head stream is not for the release point)
+   * - M047
+     - sec (``tb_sec``)
+     - ``lmg_sec_rx.sv:202``
+     - control
+     - plus_minus
+     - Old: ``if (issue_valid && issue_ready) gen_ext_q <= gen_ext_q + 1'b1;``
+
+       New: ``if (issue_valid && issue_ready) gen_ext_q <= gen_ext_q - 1'b1;``
+
+       Result: **killed** (tb_sec: record 1020 (extended sequence 1020) is not behind release 1 across the wrap)
+   * - M048
+     - sec (``tb_sec``)
+     - ``lmg_sec_keystream.sv:122``
+     - control
+     - stuck_at_zero
+     - Old: ``assign out_valid  = out_valid_q;``
+
+       New: ``assign out_valid  = 1'b0;``
+
+       Result: **killed** (new test case; tb_sec: record 0 not taken for 2000 cycles)
+   * - M049
+     - sec (``tb_sec``)
+     - ``lmg_sec_rx.sv:113``
+     - datapath
+     - const_off_by_one
+     - Old: ``plain.slots[TagSlot] = '0;``
+
+       New: ``plain.slots[TagSlot] = '1;``
+
+       Result: **survived** (see Survivors)
+   * - M050
+     - sec (``tb_sec``)
+     - ``lmg_sec_rx.sv:198``
+     - datapath
+     - const_off_by_one
+     - Old: ``epoch_q      <= epoch_q + 1'b1;``
+
+       New: ``epoch_q      <= epoch_q + 1'b0;``
+
+       Result: **killed** (lmg_sec_rx: stream parked out of order)
+   * - M051
+     - sec (``tb_sec``)
+     - ``lmg_sec_keys.sv:170``
+     - datapath
+     - const_off_by_one
+     - Old: ``round_q <= round_q + 1'b1;``
+
+       New: ``round_q <= round_q + 1'b0;``
+
+       Result: **killed** (tb_sec: key slot 0 never became valid)
+   * - M052
+     - sec (``tb_sec``)
+     - ``lmg_sec_rx_hash.sv:62``
+     - datapath
+     - plus_minus
+     - Old: ``? {release_ext[ExtSeqBits-1:SeqBits] - WrapBits'(in_header.seq``
+
+       New: ``? {release_ext[ExtSeqBits-1:SeqBits] + WrapBits'(in_header.seq``
+
+       Result: **killed** (new test case; tb_sec: record 1020 tag slot to the reorder unit)
+   * - M053
+     - sec (``tb_sec``)
+     - ``lmg_sec_tx.sv:262``
+     - datapath
+     - const_off_by_one
+     - Old: ``since_q <= '0;``
+
+       New: ``since_q <= '1;``
+
+       Result: **waived** (see Survivors)
+   * - M054
+     - sec (``tb_sec``)
+     - ``lmg_sec_regs.sv:136``
+     - datapath
+     - const_off_by_one
+     - Old: ``salt_q   <= '0;``
+
+       New: ``salt_q   <= '1;``
+
+       Result: **killed** (new test case; tb_sec: SALT of slot index 0 reads 0xffffffff after re-initialization)
+
+Summary of the last run of the 12 rows of ``d3``: 10 killed, 1 waived (M053), 1 survived
+(M049), 0 proved equivalent, 0 no-build, 0 timed out. Against the ``tb_sec`` of the draw
+commit, run from a checkout of that commit, M049, M052, M053 and M054 survived and M048 passed
+the 300-second run limit, which is not a kill. The checks added to ``tb_sec`` for them (see
+Survivors) kill M048, M052 and M054. M044, M045 and M047 stop the receive release point, and
+the test now fails when the flit resent from before the wrap finds the release point still at 0
+or 1. Against the testbench of the draw commit they were killed by the drain watchdog. M046 and
+M050 are caught by assertions of ``lmg_sec_rx``, M046 at the re-initialization of the third
+phase. ``tb_sec`` also gained a fourth phase, which re-initializes the port while both
+look-ahead queues hold streams under slot 0 and then uses slot 0 again under a new key. It was
+added because in the third phase the key slot changes across the re-initialization, and a
+change of slot flushes stale streams by itself.
+
+The last run used ``dv/mutants/run.sh M043 ... M054`` with the variables of ``make mutants``,
+``JOBS=3``, on an eight-core machine that ran a CI build and its tests at the same time (load
+average 20 to 26), with a compiler cache that already held the objects of the unmutated unit
+tests. The 12 rows took 632 seconds and 1,004 seconds of processor time, which includes
+bringing the ``tb_sec`` baseline up to date after the testbench change (34 seconds). That is
+about 80 seconds of processor time per row, most of it the C++ compile of the mutated
+testbench, so the third draw adds about 1,000 seconds to ``make mutants``. ``make ci`` has not
+been run with these rows.

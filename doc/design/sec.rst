@@ -265,19 +265,30 @@ rotation point, loaded, because release stops at the first hole.
 Verification
 ------------
 
-The unit testbench ``tb_sec`` takes its expected ciphertexts and tags from the AESGCM class of
-the Python ``cryptography`` package (``gen.py``) and checks the design against them. It drives
-the receive side as the port does: half flits into the hash, the flit three cycles later as the
-CRC check output, through the real ``lmg_rx_reorder`` to the in-order stage. Every delivered
-flit must carry the package's plaintext of the next extended sequence. It runs 1,100 flits under
-slot 0 across the sequence wrap, 140 flits under slot 1 after a slot switch in both directions,
-and 20 flits under a new key after a re-initialization, on transmit (with random
-``tx_out_ready``) and receive together. On receive it corrupts one ciphertext bit and one tag
-bit of flits that the reorder unit then presents, and checks that each fails at the in-order
-point, is NAKed again and is delivered once from its replay. It sends a null flit and a data
-flit before a key is loaded. It checks PSLVERR and no effect for five refused loads (a selected
-transmit slot, a transmit slot that is not free, and receive slots that hold the last flit
-released) and that a receive slot no longer in use loads again.
+The unit testbench ``tb_sec`` takes its expected ciphertexts, tags and E(K, J0) from the AESGCM
+class of the Python ``cryptography`` package (``gen.py``) and checks the design against them.
+E(K, J0) is the package's tag of an empty message without AAD. The testbench drives the receive
+side as the port does: half flits into the hash, the flit three cycles later as the CRC check
+output, through the real ``lmg_rx_reorder`` to the in-order stage. Every delivered flit must
+carry the package's plaintext of the next extended sequence. Slot 13 of every data flit that
+``rx_out`` passes to the reorder unit with a valid key must hold E(K, J0) of its extended
+sequence, with the flipped bit where the tag was corrupted. Flits with a flipped ciphertext bit
+are left out of that check, because the flip changes S. It
+runs 1,100 flits under slot 0 across the sequence wrap, 140 flits under slot 1 after a slot
+switch in both directions, 20 flits under a new key after a re-initialization, and 20 more
+under slot 0 with another key after a second re-initialization, on transmit (with random
+``tx_out_ready``) and receive together. Before the second re-initialization both look-ahead
+queues must hold a stream under slot 0, so that only the re-initialization can throw it away.
+On receive it corrupts one ciphertext bit and one tag bit of flits that the reorder unit then
+presents, and checks that each fails at the in-order point, is NAKed again and is delivered
+once from its replay. After the release point has passed the sequence wrap, it sends a flit
+from before the wrap again, which the hash must place in the previous wrap and the reorder unit
+must drop as a duplicate. It sends a null flit and a data flit before a key is loaded. It checks
+PSLVERR and no effect for five refused loads (a selected transmit slot, a transmit slot that is
+not free, and receive slots that hold the last flit released) and that a receive slot no longer
+in use loads again. The staged salts must read back as loaded before the first
+re-initialization and as zero after it. A flit that the transmit path does not take within
+2,000 cycles ends the test.
 
 .. list-table::
    :header-rows: 1
@@ -291,7 +302,8 @@ released) and that a receive slot no longer in use loads again.
    * - Receive with holes, failures and the slot switch
      - up to 480 cycles in the testbench, which waits for the NAK before it replays
    * - Flits checked
-     - 1,260 transmit, 1,260 receive, 3 tag errors, 5 refused loads
+     - 1,280 transmit, 1,280 receive, 1,284 tag slots to the reorder unit, 3 tag errors, 5
+       refused loads
 
 The security register window and the IV, AAD and tag layout are part of the interface
 specification (section Security).
