@@ -701,6 +701,8 @@ in-order point, just before its granules are unpacked, in sequence order. The ru
   failure, unless a copy of it arrives first). It is counted in ``TAG_ERRORS`` and in the
   port's ``tag_error`` counter and sets ``IRQ_STATUS`` bit 0. No granule of a failing flit
   reaches a receive buffer or the reduction engine.
+* A flit that passes leaves the security unit with slot 13 cleared to zero, so that neither
+  the tag nor the hash state reaches the unpacker.
 * A data flit that names a receive slot that is not valid is dropped on arrival like a CRC
   failure and counted in the same way. The link replays it.
 

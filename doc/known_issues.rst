@@ -110,12 +110,6 @@ Weaknesses found by reasoning or probes
 * The transmit path of the security unit adds two cycles, not one, because the tag must be in
   the flit when lmg_replay takes it.
 * Mutant M011 is waived: it only delays lane lock by a few cycles after a bubble.
-* Mutant M049 survives and is not waived, so ``make mutants`` fails on it. It sets slot 13 of
-  the plaintext that the in-order stage of the security unit passes to the unpacker to all ones
-  instead of zero. No specification gives a value for that slot (descriptor 13 is zero in the
-  security build, and the unpacker reads only slots with a valid descriptor), so a test could
-  only compare it with the design's own choice, and eqy cannot prove ``lmg_sec_rx`` equivalent
-  because the module's output differs.
 * Mutant M053 is waived: after a re-initialization it starts a transmit slot's count of later
   flits at all ones, which no port shows because the count is read only after a flit under the
   slot has cleared it. eqy cannot prove it, because the register itself differs.
@@ -165,6 +159,5 @@ Weaknesses found by reasoning or probes
   about 1,950 and 1,000 seconds of processor time on a loaded machine (see the mutant testing
   document), together six times the 478 seconds of the 30 earlier rows, mostly in compiling
   the reduction engine's and the security unit's testbenches once per row.
-* The rows of the security unit were run against its unit test only. The top-level testbench
-  of the security build was not built for them, so M049 has not been tried against the
-  top-level tests.
+* The rows of the security unit were run against its unit test only, not against the
+  top-level tests of the security build.

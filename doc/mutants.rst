@@ -117,11 +117,10 @@ M041    The strobe of each byte is copied nine times into an eight-bit slice, an
 M048    Killed by a new bound in ``tb_sec``: a flit that the transmit path does not take within
         2,000 cycles ends the test. Before it, the stalled transmit path left the test waiting
         for the 200,000-cycle watchdog, and the run passed the 300-second wall-clock limit.
-M049    Survived, not waived. The in-order stage passes slot 13 of the plaintext as all ones
-        instead of zero. No specification gives a value for that slot, because descriptor 13 of
-        every data flit is zero in the security build and the unpacker reads only slots with a
-        valid descriptor, so no test of the tile can see it. ``lmg_sec`` shows it on
-        ``plain_body``, so eqy cannot prove the module equivalent either.
+M049    Killed by a check added to ``tb_sec`` after the first run: slot 13 of every
+        delivered plaintext must be zero. The interface specification gives that rule in its
+        receive order of checks, so that neither the tag nor the hash state reaches the
+        unpacker. Before the rule was written, no port could see the fault.
 M052    Killed by a new check in ``tb_sec``: slot 13 of each data flit to the reorder unit must
         hold E(K, J0) from the cryptography package, and a flit from before the sequence wrap is
         sent again once the release point has passed the wrap. The fault places that flit in
@@ -765,7 +764,7 @@ As above, every fault below is a deliberate test bug, planted only in its own co
 
        New: ``plain.slots[TagSlot] = '1;``
 
-       Result: **survived** (see Survivors)
+       Result: **killed** (tb_sec: delivered with tag slot)
    * - M050
      - sec (``tb_sec``)
      - ``lmg_sec_rx.sv:198``
@@ -817,11 +816,12 @@ As above, every fault below is a deliberate test bug, planted only in its own co
 
        Result: **killed** (new test case; tb_sec: SALT of slot index 0 reads 0xffffffff after re-initialization)
 
-Summary of the last run of the 12 rows of ``d3``: 10 killed, 1 waived (M053), 1 survived
-(M049), 0 proved equivalent, 0 no-build, 0 timed out. Against the ``tb_sec`` of the draw
-commit, run from a checkout of that commit, M049, M052, M053 and M054 survived and M048 passed
-the 300-second run limit, which is not a kill. The checks added to ``tb_sec`` for them (see
-Survivors) kill M048, M052 and M054. M044, M045 and M047 stop the receive release point, and
+Summary of the last runs of the 12 rows of ``d3``: 11 killed, 1 waived (M053), 0 survived,
+0 proved equivalent, 0 no-build, 0 timed out. M049 was run alone (``dv/mutants/run.sh M049``)
+after the tag-slot check was added, the others together before it. Against the ``tb_sec`` of
+the draw commit, run from a checkout of that commit, M049, M052, M053 and M054 survived and
+M048 passed the 300-second run limit, which is not a kill. The checks added to ``tb_sec`` for
+them (see Survivors) kill M048, M049, M052 and M054. M044, M045 and M047 stop the receive release point, and
 the test now fails when the flit resent from before the wrap finds the release point still at 0
 or 1. Against the testbench of the draw commit they were killed by the drain watchdog. M046 and
 M050 are caught by assertions of ``lmg_sec_rx``, M046 at the re-initialization of the third

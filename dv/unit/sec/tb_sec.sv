@@ -439,6 +439,8 @@ module tb_sec;
         if (plain_body.slots[s] !== data_slot(records[index].plain, s))
           $fatal(1, "tb_sec: record %0d plaintext slot %0d", index, s);
       end
+      if (plain_body.slots[DataSlots] !== '0)
+        $fatal(1, "tb_sec: record %0d delivered with tag slot %h", index, plain_body.slots[DataSlots]);
       latency = cycle - sent_cycle[rx_next_ext];
       if (latency > rx_latency_max) rx_latency_max = latency;
       if (latency < rx_latency_min) rx_latency_min = latency;
