@@ -1164,8 +1164,11 @@ module tb_top;
       src[TileA][0].queue_message(m);
       src[TileA][0].gen_remaining = 0;
 
-      // Queue the message after a cut one at once, so that some cuts reach a backlogged packer
+      // Queue the message after half of the cuts at once, so that the cut reaches a backlogged
+      // packer and its mark shares the flit of the last granule, and after the other half once
+      // the packer has drained, so that the mark goes in the next flit
       if (i % 5 != 3) wait_cycles(4);
+      else if (i % 10 == 8) wait_cycles(80);
     end
     wait_drain(50000);
 
