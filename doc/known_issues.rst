@@ -20,12 +20,11 @@ Missed targets and failing tests
   hole for 1,382. No message waited for credit, and ``m_axis`` was idle with a complete message
   for 97 cycles. On one VC at 1e-2, ``top - release`` stayed near 36 flits and the window never
   filled. The window stall accounts for most of the 6.2% that mixed traffic loses.
-* Security build: in ``axis_rules`` a message cut by a start beat is never delivered, and the
-  cycle watchdog ends the test. The transmit path of the security unit rebuilds the flit body
-  from the descriptors and slots and authenticates flit bits 118 to 127 as zero, so the cut
-  mark is lost there and the receiver closes a cut message only at the next start on its VC or
-  at 32 granules. The default and link builds carry the mark. The security build has not been
-  run since the mark was added.
+* Security build: ``axis_rules`` delivered all 8 cut messages with the error bit within the
+  bound in the last CI run, but every mark travelled in the flit of the last granule, and the
+  test requires both places of the mark. The test now queues the message after half of the
+  cuts only once the packer has drained, which put 5 of 8 marks in the next flit in the default
+  build. That version has not yet run in the security build.
 
 Features not built yet
 ----------------------
