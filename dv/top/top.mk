@@ -57,10 +57,13 @@ TOP_TESTS := $(TOP_TESTS_$(TOP_CFG))
 
 # Extra plusargs per test, then per build and test. The go-back-N soak runs at its full size in
 # the default build and shorter in the link and security builds, where it checks function only.
+# The security build measures goodput over windows of 5,000 cycles instead of 20,000, because
+# its simulation is several times slower.
 TOP_ARGS_ref_selfcheck := +vectors=$(TOP_BUILD)/ref_vectors.txt
 TOP_ARGS_default_gbn_1e3 := +flits=$(TOP_GBN_FLITS)
 TOP_ARGS_link_gbn_1e3 := +flits=$(TOP_GBN_FLITS_SHORT)
 TOP_ARGS_sec_gbn_1e3 := +flits=$(TOP_GBN_FLITS_SHORT)
+TOP_ARGS_sec_goodput := +window=5000
 
 # top-run-<test> stays off .PHONY, because make skips pattern rules for phony targets
 .PHONY: top-build top-vectors top-test top-test-long
