@@ -30,10 +30,16 @@ Features not built yet
 ----------------------
 
 * Cover points that no test reaches yet, listed as known coverage checks in
-  ``dv/known_failing.txt``: the go-back-N pass started by a timer expiry on a flit replayed
-  three times, the poison event of the reduction engine after a second residue error on one
-  beat, and every key switch of the security build, because no test writes data under key
-  slot 1.
+  ``dv/known_failing.txt``: the go-back-N pass started by a NAK of a flit replayed three times
+  (a receiver NAKs a sequence again only after a tag failure in the security build), the
+  go-back-N pass started by a timer expiry with the NAK queue full, and in the security build
+  the poison event after a second residue error on one beat, which only
+  ``corner_residue_last`` reaches. The key switches of the security build are now hit by
+  ``sec_key_rotation``.
+* ``corner_residue_last`` failed in the security build in the last CI run: the testbench's
+  check of decrypted wire traffic did not know the two extra contributions that the test sends
+  outside the reduction model, and stopped the test. The check now knows them. The test has not
+  been run again in that build.
 * The standalone proof of the NAK queue (``nak_queue``) is undecided. k-induction with yices,
   bitwuzla and boolector and abc pdr all ran past 5 minutes, and bounded runs stall at 5 to 6
   cycles, too few to fill 8 entries. ``make formal`` runs it under a 120 s time-out and reports

@@ -570,6 +570,7 @@ package lmg_tb_pkg;
     longint granules[NumStreams];
     bit track_wire;
     lmg_msg wire_msgs[longint unsigned];
+    granule_q_t wire_extra[granule_t];  // contributions outside the model, by header granule
     bit cut_check;
     int cut_idle_limit;
     longint cut_checked;
@@ -1297,6 +1298,21 @@ package lmg_tb_pkg;
           end
           return;
         end
+      end
+      if (wire_vc == VcReduction && sb.wire_extra.exists(g0)) begin
+        granule_q_t want;
+        want = sb.wire_extra[g0];
+        if (wire_g.size() != want.size()) begin
+          lmg_tb_log::fail($sformatf("%s: extra contribution %032h decrypted with %0d granules", name, g0,
+                                     wire_g.size()));
+        end
+        foreach (want[i]) begin
+          if (wire_g[i] !== want[i]) begin
+            lmg_tb_log::fail($sformatf("%s: extra contribution %032h decrypted granule %0d %032h expected %032h",
+                                       name, g0, i, wire_g[i], want[i]));
+          end
+        end
+        return;
       end
       lmg_tb_log::fail($sformatf("%s: decrypted message of %0d granules on VC %0d matches nothing sent, first %032h",
                                  name, wire_g.size(), wire_vc, g0));

@@ -396,6 +396,7 @@
     m.kind = MsgContribution;
     m.payload.push_back(granule_t'(h));
     for (int i = 0; i < BlockBytes / GranuleBytes; i++) m.payload.push_back(b[GranuleBits*i+:GranuleBits]);
+    sb.wire_extra[granule_t'(h)] = m.payload;
     src[TileA][p].queue_message(m);
   endtask
 
