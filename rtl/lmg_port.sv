@@ -107,6 +107,7 @@ module lmg_port
   logic               out_of_window;
   logic               nak_sent;
   logic               rx_lost_message;
+  logic [7:0]         lost_merge_q;
 
   assign engine_mode = ctrl.engine_mode;
 
@@ -336,6 +337,16 @@ module lmg_port
     status.rx_release   = release_seq;
   end
 
+  // Merge the transmit and receive lost-message pulses, which can come in the same cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_merge_q <= '0;
+    end else begin
+      lost_merge_q <= lost_merge_q + 8'(tx_lost_message) + 8'(rx_lost_message)
+                    - 8'(lost_merge_q != '0);
+    end
+  end
+
   always_comb begin
     events                   = '0;
     events.flit_sent         = flit_sent;
@@ -356,8 +367,14 @@ module lmg_port
     events.tkeep_error       = tkeep_error;
     events.overlength        = overlength;
     events.framing_error     = framing_error;
-    events.lost_message      = tx_lost_message || rx_lost_message;
+    events.lost_message      = lost_merge_q != '0;
     events.vc2_discard       = vc2_discard;
   end
+
+`ifndef SYNTHESIS
+  // Merged lost-message pulses never wrap
+  assert property (@(posedge clk) disable iff (!rst_n) lost_merge_q < 8'hFE)
+  else $error("lmg_port: lost-message pulses overflow");
+`endif
 
 endmodule

@@ -44,7 +44,10 @@ module lmg_rx_order
   localparam int unsigned PosBits = $clog2(SlotsPerHalf + 1);
   localparam int unsigned DoneBits = $clog2(SlotsPerHalf + 2);
   localparam int unsigned CountBits = $clog2(BeatGranules + 1);
-  localparam int unsigned LostBits = $clog2(NumVcs + 1);
+  localparam int unsigned LostBits = 16;
+  localparam int unsigned StartBits = $clog2(WindowFlits * NumSlots + 1) + 1;
+  localparam int unsigned HalfStartBits = $clog2(SlotsPerHalf + 1);
+  localparam int unsigned FlitStartBits = $clog2(NumSlots + 1);
 
   logic                                                            nak_valid;
   logic      [     SeqBits-1:0]                                    nak_seq;
@@ -72,6 +75,21 @@ module lmg_rx_order
   logic      [      NumVcs-1:0]                                    lost;
   logic      [    LostBits-1:0]                                    lost_pending_q;
   logic      [    LostBits-1:0]                                    lost_new;
+
+  logic      [   StartBits-1:0]                                    pending_q;
+  logic      [   StartBits-1:0]                                    pending_lost;
+  logic      [FlitStartBits-1:0]                                   arrival_starts;
+  logic      [FlitStartBits-1:0]                                   stage_starts;
+  logic      [FlitStartBits-1:0]                                   check_starts_q;
+  logic                                                            check_q;
+  logic                                                            second_q;
+  logic      [SlotsPerHalf-1:0]                                    second_som_q;
+  logic      [SlotsPerHalf-1:0]                                    second_red_q;
+  logic      [SlotsPerHalf-1:0]                                    work_som;
+  logic      [SlotsPerHalf-1:0]                                    work_red;
+  logic      [HalfStartBits-1:0]                                   commit_q;
+  logic      [HalfStartBits-1:0]                                   commit_red_q;
+  logic                                                            tag_fail;
 
   // Sequence check and reorder buffer
   lmg_rx_reorder u_reorder (
@@ -183,9 +201,79 @@ module lmg_rx_order
     end
   end
 
+  // Count the message starts of a half
+  function automatic logic [HalfStartBits-1:0] count_starts(input logic [SlotsPerHalf-1:0] som);
+    count_starts = '0;
+    for (int i = 0; i < SlotsPerHalf; i++) begin
+      count_starts = count_starts + HalfStartBits'(som[i]);
+    end
+  endfunction
+
+  // Every message start that passed the window check and has not yet reached a receive buffer or
+  // red_granules is counted in pending_q. A re-initialization drops them all, so each is lost.
+  always_comb begin
+    arrival_starts = '0;
+    stage_starts   = '0;
+    for (int i = 0; i < NumSlots; i++) begin
+      arrival_starts = arrival_starts
+                     + FlitStartBits'(flit_desc(rx_flit.data, i).valid && flit_desc(rx_flit.data, i).som);
+      stage_starts   = stage_starts
+                     + FlitStartBits'(stage_body.desc[i].valid && stage_body.desc[i].som);
+    end
+  end
+
+  // Select the starts of the half in the unpacker, as lmg_rx_unpack does
+  always_comb begin
+    for (int i = 0; i < SlotsPerHalf; i++) begin
+      work_som[i] = plain_valid ? plain_body.desc[i].valid && plain_body.desc[i].som : second_som_q[i];
+      work_red[i] = plain_valid ? plain_body.desc[i].vc == VcReduction : second_red_q[i];
+    end
+    work_som = (plain_valid || second_q) && !link.reinit ? work_som : '0;
+    work_red = ctrl.engine_mode ? work_som & work_red : '0;
+  end
+
+  assign tag_fail = check_enable && check_q && !verdict_pass;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q      <= '0;
+      check_q        <= 1'b0;
+      check_starts_q <= '0;
+      second_q       <= 1'b0;
+      second_som_q   <= '0;
+      second_red_q   <= '0;
+      commit_q       <= '0;
+      commit_red_q   <= '0;
+    end else begin
+      if (link.reinit) begin
+        pending_q <= '0;
+      end else begin
+        pending_q <= pending_q
+                   + StartBits'((flit_received && !duplicate && !out_of_window) ? arrival_starts : '0)
+                   - StartBits'(tag_fail ? check_starts_q : '0)
+                   - StartBits'(commit_q);
+      end
+      check_q <= stage_valid && !link.reinit;
+      if (stage_valid) begin
+        check_starts_q <= stage_starts;
+      end
+      second_q <= plain_valid && !link.reinit;
+      for (int i = 0; i < SlotsPerHalf; i++) begin
+        second_som_q[i] <= plain_body.desc[SlotsPerHalf+i].valid && plain_body.desc[SlotsPerHalf+i].som;
+        second_red_q[i] <= plain_body.desc[SlotsPerHalf+i].vc == VcReduction;
+      end
+      commit_q     <= count_starts(work_som);
+      commit_red_q <= count_starts(work_red);
+    end
+  end
+
+  // Starts that left the unpacker in the cycle before a re-initialization reach the receive
+  // buffers only if they are engine-mode VC 2, because the buffers ignore writes during it
+  assign pending_lost = pending_q - StartBits'(commit_red_q);
+
   // Pulse once per dropped message, several VCs may drop in one cycle
   always_comb begin
-    lost_new = '0;
+    lost_new = link.reinit ? LostBits'(pending_lost) : '0;
     for (int v = 0; v < NumVcs; v++) begin
       lost_new = lost_new + LostBits'(lost[v]);
     end
@@ -202,9 +290,21 @@ module lmg_rx_order
   assign lost_message = lost_pending_q != '0;
 
 `ifndef SYNTHESIS
-  // Pending lost-message pulses never pile up
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(lost_pending_q) <= NumVcs + 1)
+  // Pending lost-message pulses never wrap
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(lost_pending_q) + 32'(lost_new) < (1 << LostBits))
   else $error("lmg_rx_order: lost-message pulses overflow");
+
+  // With nothing held, presented, under check or unpacked, no start is pending
+  assert property (@(posedge clk) disable iff (!rst_n || link.reinit)
+    held_slots == '0 && !stage_valid && !check_q && !plain_valid && !second_q |->
+      pending_q == StartBits'(commit_q))
+  else $error("lmg_rx_order: %0d message starts pending with the receive path empty",
+              pending_q - StartBits'(commit_q));
+
+  // The pending count never goes below zero
+  assert property (@(posedge clk) disable iff (!rst_n) !pending_q[StartBits-1])
+  else $error("lmg_rx_order: pending message starts below zero");
 `endif
 
 endmodule
