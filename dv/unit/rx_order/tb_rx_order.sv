@@ -145,6 +145,19 @@ module tb_rx_order;
   int expq[NumVcs][$];
   int lossy_upto[NumVcs];
 
+  // Reference of the lost-message count. A message whose start the receiver took in a link life
+  // and that it never delivers was dropped by the re-initialization that ended the life, and
+  // must give exactly one lost_message pulse.
+  int life = 0;
+  int start_life[MaxMessages];
+  bit msg_done[MaxMessages];
+  bit start_released[MaxMessages];
+  bit end_released[MaxMessages];
+  bit model_taken[1024];
+  logic [FlitBits-1:0] model_flit[1024];
+  logic [SeqBits-1:0] model_release;
+  logic [NumVcs-1:0] buffer_empty;
+
   function automatic logic [GranuleBits-1:0] granule_value(int id, int k);
     logic [           31:0] h;
     logic [GranuleBits-1:0] g;
@@ -190,6 +203,17 @@ module tb_rx_order;
   } header_t;
   header_t header_line              [     $];
   int      header_rr;
+  bit      ignore_naks = 1'b0;
+
+  // Directed hole: the next new data flit is lost, and the flits behind it are held
+  int      hole_state = 0;
+  int      hole_behind = 0;
+  int      hole_target = 0;
+  int      hole_targets[$];
+  int      hole_expected = 0;
+  int      hole_first_id = 0;
+  int      random_reinits = 0;
+  int      life_flits = 0;
 
   // Test control and statistics
   int      cycle = 0;
@@ -370,7 +394,7 @@ module tb_rx_order;
         ack   = h.ack_seq;
         timer = 0;
       end
-      if (h.nak_valid && ((h.nak_seq - ack) < (next_seq - ack))) begin
+      if (h.nak_valid && !ignore_naks && ((h.nak_seq - ack) < (next_seq - ack))) begin
         resendq.push_back(int'(h.nak_seq));
       end
       limit[h.vc] = h.limit;
@@ -446,6 +470,14 @@ module tb_rx_order;
       replay_store[next_seq] = data;
       next_seq               = next_seq + 1'b1;
       flits_sent++;
+      if (hole_state == 1) begin
+        hole_state  = 2;
+        hole_behind = 0;
+        rx_flit     = '{valid: 1'b1, good: 1'b0, data: data};
+        return;
+      end
+      if (hole_state == 2) hole_behind++;
+      life_flits++;
     end
     if (!picked) begin
       is_data = 1'b0;
@@ -510,11 +542,55 @@ module tb_rx_order;
     end
     cur_open = 1'b0;
     mark_pending = 1'b0;
+    life_flits = 0;
     next_seq = '0;
     ack      = '0;
     timer    = 0;
     resendq.delete();
     header_line.delete();
+  endfunction
+
+  // Note where the receive path held flits when a re-initialization starts
+  int reinit_total = 0;
+  int reinit_held = 0;
+  int reinit_busy = 0;
+
+  function automatic void note_reinit();
+    reinit_total++;
+    if (dut.u_reorder.held_q != '0) reinit_held++;
+    if (dut.stage_valid || dut.check_q || dut.second_q || (dut.commit_q != '0)) reinit_busy++;
+    life++;
+  endfunction
+
+  // Predict the loss from where each message lies, with the receive path idle: every message
+  // whose start was taken and whose end was not released to the unpacker is lost. Only messages
+  // of this phase are looked at, since it has no cut messages, which end without an end bit.
+  function automatic void check_hole();
+    int predicted;
+    int held_starts;
+    predicted   = 0;
+    held_starts = 0;
+    for (int id = hole_first_id; id < next_id; id++) begin
+      if ((start_life[id] == life) && !end_released[id]) begin
+        predicted++;
+        if (!start_released[id]) held_starts++;
+      end
+    end
+    $display("[%0d] hole of %0d flits: %0d flits held, %0d messages lost, %0d of them with the start held",
+             cycle, hole_target, $countones(dut.u_reorder.held_q), predicted, held_starts);
+    if (dut.u_reorder.held_q == '0) $fatal(1, "no flit held in the reorder RAM at the re-initialization");
+    if (held_starts == 0) $fatal(1, "no message start held in the reorder RAM at the re-initialization");
+    hole_expected += predicted;
+  endfunction
+
+  // Messages of the lives ended since first_life whose start was taken and that never left
+  function automatic int lost_expected(int first_life);
+    int n;
+    n = 0;
+    for (int id = 0; id < next_id; id++) begin
+      if ((start_life[id] >= first_life) && (start_life[id] < life) && !msg_done[id]) n++;
+    end
+    return n;
   endfunction
 
   // Drive inputs on the falling edge
@@ -547,7 +623,12 @@ module tb_rx_order;
     end
     for (int s = 0; s < 1024; s++) begin
       replay_store[s] = '0;
+      model_taken[s]  = 1'b0;
     end
+    for (int m = 0; m < int'(MaxMessages); m++) begin
+      start_life[m] = -1;
+    end
+    model_release = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     forever begin
@@ -572,10 +653,34 @@ module tb_rx_order;
         vc_run[msg_vc[cur_id]]     = 100;
       end
 
+      // Lose one new data flit, then re-initialize once enough flits are held behind it and the
+      // receive path has been idle for 20 cycles
+      if ((hole_state == 0) && (hole_targets.size() > 0) && (reinit_at.size() == 0) &&
+          (hold_off == 0) && (life_flits >= 20)) begin
+        hole_target = hole_targets.pop_front();
+        hole_state  = 1;
+      end
+      if ((hole_state == 2) && (hole_behind >= hole_target) && (reinit_at.size() == 0)) begin
+        hole_state = 3;
+        reinit_at.push_back(cycle + 20);
+        hold_off = 20;
+      end
+
+      // Re-initialize at random points of the traffic
+      if ((random_reinits > 0) && (reinit_at.size() == 0) && (hold_off == 0)) begin
+        random_reinits--;
+        reinit_at.push_back(cycle + 200 + int'($urandom % 1300));
+      end
+
       // Re-initialize when scheduled
       if ((reinit_at.size() > 0) && (cycle >= reinit_at[0])) begin
         void'(reinit_at.pop_front());
         reinit_length = 1 + 3 * (reinit_at.size() % 2);
+        if (hole_state == 3) begin
+          check_hole();
+          hole_state = 0;
+        end
+        note_reinit();
         reinit_sender();
         hold_off = 40;
         $display("[%0d] link re-initialization, %0d cycles", cycle, reinit_length);
@@ -606,6 +711,45 @@ module tb_rx_order;
       count_nak      <= count_nak + int'(nak_sent);
       count_received <= count_received + int'(flit_received);
       count_lost     <= count_lost + int'(lost_message);
+    end
+  end
+
+  // Follow the message starts that the receiver takes and releases in each life
+  function automatic int slot_id(lmg_flit_t f, int i);
+    return (i < SlotsPerHalf) ? int'(f.slots_low[i][31:0]) : int'(f.slots_high[i-SlotsPerHalf][31:0]);
+  endfunction
+
+  always @(posedge clk) begin
+    lmg_flit_t f;
+    if (rst_n && link.reinit) begin
+      model_release = '0;
+      for (int q = 0; q < 1024; q++) model_taken[q] = 1'b0;
+    end else if (rst_n) begin
+      // A flit that fails its check at the in-order point is no longer held
+      if (stage_registered && stage_check_q && !stage_pass_q) begin
+        for (int i = 0; i < NumSlots; i++) begin
+          if (stage_body_q.desc[i].valid && stage_body_q.desc[i].som) begin
+            start_life[int'(stage_body_q.slots[i][31:0])] = -1;
+          end
+        end
+      end
+      if (flit_received && !duplicate && !out_of_window) begin
+        f = lmg_flit_t'(rx_flit.data);
+        for (int i = 0; i < NumSlots; i++) begin
+          if (f.desc[i].valid && f.desc[i].som) start_life[slot_id(f, i)] = life;
+        end
+        model_taken[f.header.seq] = 1'b1;
+        model_flit[f.header.seq]  = rx_flit.data;
+        while (model_taken[model_release]) begin
+          f = lmg_flit_t'(model_flit[model_release]);
+          for (int i = 0; i < NumSlots; i++) begin
+            if (f.desc[i].valid && f.desc[i].som) start_released[slot_id(f, i)] = 1'b1;
+            if (f.desc[i].valid && f.desc[i].eom) end_released[slot_id(f, i)] = 1'b1;
+          end
+          model_taken[model_release] = 1'b0;
+          model_release++;
+        end
+      end
     end
   end
 
@@ -708,6 +852,7 @@ module tb_rx_order;
                    msg_cut[mon_id]);
           end
           cut_delivered += int'(msg_cut[mon_id]);
+          msg_done[mon_id] = 1'b1;
           if (msg_cut[mon_id]) cut_by_mode[msg_mark[mon_id]]++;
           void'(expq[v].pop_front());
           mon_in_msg = 1'b0;
@@ -749,6 +894,7 @@ module tb_rx_order;
                    red_k - 1);
           end
           if (red_granules[i].eom) begin
+            msg_done[red_id] = 1'b1;
             void'(expq[int'(VcReduction)].pop_front());
             red_in_msg = 1'b0;
             delivered_red++;
@@ -788,6 +934,7 @@ module tb_rx_order;
   end
 
   for (genvar v = 0; v < NumVcs; v++) begin : g_cov
+    assign buffer_empty[v] = dut.g_vc[v].u_buffer.wp_q == dut.g_vc[v].u_buffer.rp_q;
     initial begin
       cov_commit[v]    = 0;
       cov_recommit[v]  = 0;
@@ -821,21 +968,60 @@ module tb_rx_order;
   end
 
   // Phases
+  bit drop_stale = 1'b0;
+
   function automatic bit drained();
     bit empty;
     empty = !cur_open && (resendq.size() == 0) && (next_seq == ack);
+
+    // Messages of an ended life that are not in a receive buffer will never come
+    if (drop_stale && empty && (reinit_at.size() == 0) && !m_axis_req.tvalid) begin
+      for (int v = 0; v < NumVcs; v++) begin
+        if ((txq[v].size() == 0) && buffer_empty[v]) begin
+          while ((expq[v].size() > 0) && (expq[v][0] <= lossy_upto[v])) begin
+            void'(expq[v].pop_front());
+            lost_seen++;
+          end
+        end
+      end
+    end
     for (int v = 0; v < NumVcs; v++) begin
       empty = empty && (txq[v].size() == 0) && (expq[v].size() == 0);
     end
     return empty && (generated_in_phase >= phase_target);
   endfunction
 
+  // Compare lost_message pulses with the messages that the ended lives dropped
+  int check_life;
+  int check_pulses;
+
+  function automatic void lost_check_start();
+    check_life   = life;
+    check_pulses = count_lost;
+  endfunction
+
+  task automatic lost_check_end(string name, int predicted);
+    int expected;
+    repeat (20) @(posedge clk);
+    expected = lost_expected(check_life);
+    $display("[%0d] %s: %0d re-initializations, %0d messages taken and never delivered, %0d lost_message pulses%s",
+             cycle, name, life - check_life, expected, count_lost - check_pulses,
+             (predicted >= 0) ? $sformatf(", %0d predicted from the held flits", predicted) : "");
+    if (count_lost - check_pulses != expected) begin
+      $fatal(1, "%s: %0d lost_message pulses, expected %0d", name, count_lost - check_pulses, expected);
+    end
+    if ((predicted >= 0) && (predicted != expected)) begin
+      $fatal(1, "%s: %0d messages dropped, %0d predicted from the held flits", name, expected, predicted);
+    end
+  endtask
+
   task automatic run_phase(int number, int messages);
     phase              = number;
     phase_target       = messages;
     generated_in_phase = 0;
     last_progress      = cycle;
-    while (!drained()) begin
+    while (!drained() || (random_reinits > 0) || (reinit_at.size() > 0) || (hole_targets.size() > 0) ||
+           (hole_state != 0)) begin
       @(posedge clk);
       if ((cycle % 5000) == 0) begin
         $display("[%0d] phase %0d: %0d delivered, %0d on red_granules, release %0d top %0d", cycle,
@@ -920,10 +1106,12 @@ module tb_rx_order;
 
     // Link re-initializations in mid-traffic
     $display("[%0d] phase 3: re-initialization", cycle);
+    lost_check_start();
     reinit_at.push_back(cycle + 3000);
     reinit_at.push_back(cycle + 9000);
     run_phase(3, 3000);
     if (reinit_at.size() != 0) $fatal(1, "re-initialization not exercised");
+    lost_check_end("phase 3", -1);
 
     // Re-initializations that cut a long message after all its flits so far arrived
     begin
@@ -940,7 +1128,9 @@ module tb_rx_order;
       long_messages        = 1'b1;
       deep_reinits         = 12;
       $display("[%0d] phase 4: re-initialization inside long messages", cycle);
+      lost_check_start();
       run_phase(4, 1500);
+      lost_check_end("phase 4", -1);
       if (deep_reinits != 0) $fatal(1, "only %0d of 12 deep re-initializations ran", deep_done);
       if ((lost_seen - lost_before) != deep_done) begin
         $fatal(1, "%0d messages lost in phase 4, expected %0d", lost_seen - lost_before, deep_done);
@@ -976,6 +1166,61 @@ module tb_rx_order;
       if (lost_total < burst_lengths[b] / 2) $fatal(1, "burst hit too few data flits");
     end
     replay_period = 240;
+
+    // Re-initializations at random points, with flits held, under check and being unpacked
+    loss_permille        = 30;
+    header_loss_permille = 30;
+    dup_permille         = 20;
+    oow_permille         = 10;
+    cut_permille         = 20;
+    bad_permille         = 20;
+    bubble_permille      = 50;
+    idle_permille        = 50;
+    backpressure         = 1'b1;
+    stage_registered     = 1'b1;
+    fail_permille        = 30;
+    stall_permille       = 100;
+    drop_stale           = 1'b1;
+    random_reinits       = 16;
+    reinit_total         = 0;
+    reinit_held          = 0;
+    reinit_busy          = 0;
+    $display("[%0d] phase 6: re-initializations at random points", cycle);
+    lost_check_start();
+    run_phase(6, 12000);
+    lost_check_end("phase 6", -1);
+    $display("[%0d] phase 6: %0d re-initializations, %0d with flits in the reorder RAM, %0d with a flit presented, under check or unpacked",
+             cycle, reinit_total, reinit_held, reinit_busy);
+    if ((reinit_total != 16) || (reinit_held < 4) || (reinit_busy < 2)) begin
+      $fatal(1, "phase 6 did not re-initialize with flits held and in the pipeline often enough");
+    end
+    fail_permille    = 0;
+    stall_permille   = 0;
+    repeat (4) @(posedge clk);
+    stage_registered = 1'b0;
+
+    // Re-initializations with flits held behind a hole that is never filled
+    loss_permille        = 0;
+    header_loss_permille = 0;
+    dup_permille         = 0;
+    oow_permille         = 0;
+    cut_permille         = 0;
+    bad_permille         = 0;
+    backpressure         = 1'b0;
+    ignore_naks          = 1'b1;
+    replay_period        = 1000000;
+    hole_targets         = '{2, 30, 120, 200};
+    life_flits           = 0;
+    hole_expected        = 0;
+    hole_first_id        = next_id;
+    $display("[%0d] phase 7: re-initialization with flits held behind a hole", cycle);
+    lost_check_start();
+    run_phase(7, 4000);
+    if (hole_state != 0) $fatal(1, "phase 7 ended with a hole open");
+    lost_check_end("phase 7", hole_expected);
+    ignore_naks   = 1'b0;
+    replay_period = 240;
+    drop_stale    = 1'b0;
 
     // Final counters
     $display("flits sent %0d, resent %0d, NAKs %0d, good data flits %0d", flits_sent, resends,
