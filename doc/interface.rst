@@ -122,8 +122,9 @@ cases are handled as follows on ``s_axis``, each counted in a port counter:
 A beat with the start bit closes an open message in the cycle in which it is first offered,
 whether or not TREADY is high then. TREADY is low in the first cycle after a core reset ends,
 and it can depend on the VC and start bit of the offered beat. ``tkeep_error`` counts once per
-rounded beat. On a re-initialization, messages already taken into flits are dropped and counted
-in ``lost_message``, while whole messages still waiting in the transmit queues are kept.
+rounded beat. On a re-initialization, messages that the transmitter had started to pack are
+dropped and counted in ``lost_message``, while whole messages still waiting in the transmit
+queues are kept (see Re-initialization).
 
 ``s_vc_ready[v]`` is high when the transmit queue of VC ``v`` can take a whole 32-granule
 message. A source that starts a message while ``s_vc_ready`` of its VC is high will never see
@@ -280,7 +281,8 @@ Each receive buffer then keeps its complete messages, which are delivered in ful
 a partial one at its tail. A message is presented on ``m_axis`` only when it is complete, so a
 message whose delivery has started is always kept. Each transmitter drops the rest of
 a partly sent message, so traffic restarts on a message boundary. Lost messages are counted in
-``lost_message``. Exactly-once delivery holds across retrains, not across a reset of the peer.
+``lost_message`` by the rules of the section Re-initialization. Exactly-once delivery holds
+across retrains, not across a reset of the peer.
 
 Training and link states
 ------------------------
@@ -405,6 +407,40 @@ come to the same decision (see the training handshake), and a link that comes up
 time after both sides were reset is re-initialized on both sides. If the peer completes its
 re-initialization but this side misses the end of training, the peer's fresh-init flag is still
 set at the next training, so this side re-initializes then.
+
+A re-initialization drops messages in both directions of the port, and the port's
+``lost_message`` counter counts each dropped message once. The two sides of the port decide
+independently, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Side
+     - Counted as lost
+     - Kept or not counted
+   * - Receive
+     - Every message whose first granule the port has taken and whose last granule has not yet
+       been written into its receive buffer. A granule is taken when its flit passed the CRC
+       check inside the reorder window and was not a duplicate. Such a message may be held in
+       the reorder buffer, wait for or be under the in-order check, be in the unpacker, or be
+       the partial message at the tail of a receive buffer. For VC 2 of a port in engine mode,
+       a message counts when its first granule has not yet been passed to the reduction engine
+     - Complete messages in the receive buffers, which are delivered. Granules without the
+       first granule of their message, because the framing rules drop them anyway. A flit
+       that failed its tag check, because it was discarded before the re-initialization
+   * - Transmit
+     - Every message with a granule packed but not yet in a flit with a sequence number, and
+       the message left open by the last numbered flit, whose rest is dropped from its queue
+     - Whole messages still waiting in the transmit queues, which are sent on the new link.
+       Messages in numbered flits that the replay buffer still held, because the transmitter
+       cannot tell whether the peer has them
+
+A message in numbered flits that never reached the peer, or that the peer lost in its own core
+reset, is therefore counted by neither side. A message whose head the peer holds and whose rest
+the transmitter dropped is counted by both ends, once in the counter of each. The counter rises
+by one per cycle after the re-initialization until every drop is counted. With a full reorder
+buffer of one-granule messages that takes about 3,600 cycles, so read the counter once the
+link is active and the count has settled.
 
 Retrain triggers
 ~~~~~~~~~~~~~~~~
@@ -850,7 +886,8 @@ Offset          Name           Type Description
 i    Counter               Counts
 ==== ===================== ================================================================
 0    vc2_discard           VC 2 messages discarded at an engine-mode port
-1    lost_message          Messages dropped by a re-initialization, either direction
+1    lost_message          Messages dropped by a re-initialization, either direction, once
+                           per message (see Re-initialization)
 2    framing_error         ``s_axis`` beats dropped or messages cut by the start bit rule
 3    overlength            ``s_axis`` messages cut at 32 granules
 4    tkeep_error           ``s_axis`` last beats rounded up to whole granules

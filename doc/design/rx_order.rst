@@ -260,8 +260,21 @@ the row of the new write pointer has already left the combining rows, it is read
 RAM. The freed count is set to minus the granules still held, so that the next limit equals
 the free space. Since delivery starts only on complete messages, a partial message is never
 being delivered at this point, and the error-bit case of the interface specification does not
-arise here. Messages still in the reorder RAM are lost without a pulse. The first flit may
-arrive in the cycle after ``link.reinit`` falls.
+arise here. The first flit may arrive in the cycle after ``link.reinit`` falls.
+
+Messages whose first granule has not reached a buffer are counted in ``lmg_rx_order`` itself.
+A pending count adds the start descriptors of every flit that the reorder block takes (neither
+duplicate nor out of window) and subtracts them again when they leave. A start leaves in the
+cycle after the unpacker has handled its half, or in the verdict cycle of a failed tag check.
+On ``link.reinit`` the pending count, less the engine-mode VC 2 starts unpacked in the cycle
+before, is added to the lost-message pulses and the count restarts at zero. Those VC 2 starts
+are excluded because ``red_granules`` still carries them in the re-initialization cycle,
+while the buffers ignore the unpacker output of that cycle. So a start is counted either here
+or by its buffer as a partial message, never both.
+
+The pulses leave one per cycle from a 16-bit backlog, and ``lmg_port`` merges them with the
+lost-message pulses of the transmitter through a small backlog of its own, so that no pulse is
+lost when both come in the same cycle.
 
 Latency
 -------
@@ -299,7 +312,9 @@ is ready for it, and that the offered NAK is stable until taken or withdrawn and
 held slot. The buffers check that the buffer never holds more than
 ``BufferGranules`` granules and is never written past the credit, that a message starts only
 when complete, one row write per cycle, that a cut granule is still in a combining row and
-belongs to an open message, and that a cut mark ends its message.
+belongs to an open message, and that a cut mark ends its message. The unit checks that the pending start count never goes
+below zero and equals the starts unpacked in the cycle before whenever the reorder RAM, the
+in-order stage and the unpacker are empty.
 The delivery block checks AXI4-Stream stability until TREADY, a start only on a ready VC, and
 one VC read per cycle.
 
@@ -344,6 +359,15 @@ need no later message on the VC, so a mark that is not acted on leaves a message
    * - 5
      - Bursts of 12 and 40 lost flits with the replay timer off. Every lost sequence must be
        NAKed exactly once and no other sequence may be NAKed
+   * - 6
+     - Sixteen re-initializations at random points under the traffic of phase 1b (errors,
+       cut messages, backpressure, stalls and tag failures at the in-order stage). At least
+       four must find flits in the reorder RAM and two a flit presented, under check or in
+       the unpacker
+   * - 7
+     - Four re-initializations with 2, 30, 120 and 200 flits held behind a lost flit whose
+       NAK is ignored, after 20 idle cycles. The lost messages are predicted from where each
+       message lies (taken start, end not released), and at least one start must be held
 
 The protocol testbench ``dv/unit/protocol/tb_protocol.sv`` connects ``lmg_replay`` and
 ``lmg_rx_order`` of two endpoints through a flit channel (16 cycles each way, a lost flit is
@@ -386,6 +410,12 @@ in resync and active, and after a core reset it pulses ``reinit`` in its first r
        the new link. The complete messages that B held are delivered once and in order ahead of
        the new ones. The new limits fill VC 2 to exactly 2,048 granules, and every VC has
        2,048 granules of credit once the link is idle
+
+In phases 3, 4, 6 and 7 the ``lost_message`` pulses must equal the messages that each ended
+link life dropped. The testbench records the life in which the receiver took each message's
+start (from the flit it drove and the ``duplicate`` and ``out_of_window`` outputs) and clears
+it when its stage model fails the flit. A message taken in an ended life and never delivered
+was dropped by the re-initialization that ended it.
 
 Build and run it as for every unit testbench (fixed seed 1). Measured latency was 4 to 5
 cycles for messages ending in the first half (5 when two complete together) and 5 cycles for
