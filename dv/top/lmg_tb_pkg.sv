@@ -155,6 +155,10 @@ package lmg_tb_pkg;
     longint mark_cycle;
     bit mark_seen_at_sink;
     longint mark_sink_busy;
+    bit start_taken;
+    bit start_released;
+    bit kept_predicted;
+    bit lost_predicted;
 
     function new();
       id = next_id++;
@@ -556,6 +560,8 @@ package lmg_tb_pkg;
     endfunction
   endclass
 
+  typedef class lmg_lost_model;
+
   // Expected messages per destination tile, port and VC
   class lmg_scoreboard;
     lmg_msg expect_q[NumStreams][$];
@@ -580,8 +586,11 @@ package lmg_tb_pkg;
       return (tile * NumPorts + port) * NumVcs + vc;
     endfunction
 
+    lmg_lost_model lost_model;
+
     function void accepted(lmg_msg m, longint cyc);
       m.accept_cycle = cyc;
+      if (lost_model != null) lost_model.accepted(m);
       if (lossy) m.strict = 1'b0;
       if (track_wire && m.payload.size() > 0 && m.payload[0][127:112] == MsgMagic) wire_msgs[msg_key(m.payload[0])] = m;
       if (m.kind == MsgData) expect_q[stream(1 - m.src_tile, m.port, int'(m.vc))].push_back(m);
@@ -667,11 +676,13 @@ package lmg_tb_pkg;
         if (same(g, want) && err == want_err) begin
           void'(expect_q[s].pop_front());
           delivered++;
+          if (m.lost_predicted) lmg_tb_log::fail($sformatf("%s delivered, but its re-initialization dropped it", m.describe()));
           if (cut_check && want_err) check_cut_bound(m, cyc, sink_busy);
           return;
         end
         if (!m.strict) begin
           void'(expect_q[s].pop_front());
+          if (m.kept_predicted) lmg_tb_log::fail($sformatf("%s skipped, but its receiver kept it whole at the re-initialization", m.describe()));
           if (err && prefix(g, want)) begin
             truncated++;
             return;
@@ -701,10 +712,216 @@ package lmg_tb_pkg;
     function void drop_lossy();
       foreach (expect_q[s]) begin
         while (expect_q[s].size() > 0 && !expect_q[s][0].strict) begin
+          if (expect_q[s][0].kept_predicted) begin
+            lmg_tb_log::fail($sformatf("%s never delivered, but its receiver kept it whole at the re-initialization",
+                                       expect_q[s][0].describe()));
+          end
           void'(expect_q[s].pop_front());
           lost++;
         end
       end
+    endfunction
+  endclass
+
+  // Reference of the lost_message counter of every port. The receive side follows the flits that
+  // each port takes, releases them in sequence order through the framing rules, and at a
+  // re-initialization counts every message whose start it took and whose end it had not
+  // released. The transmit side counts the message left open by the last numbered flit, and the
+  // messages accepted at s_axis whose start was not yet in a numbered flit and that never reach
+  // one later, because the re-initialization dropped them from the packer.
+  class lmg_lost_model;
+    bit enable;
+    longint cyc;
+    lmg_msg known[longint unsigned];
+    bit taken[NumTiles][NumPorts][1024];
+    bit [FlitBits-1:0] taken_flit[NumTiles][NumPorts][1024];
+    lmg_msg slot_msg[NumTiles][NumPorts][1024][NumSlots];
+    int release_at[NumTiles][NumPorts];
+    lmg_msg started[NumTiles][NumPorts][$];
+    lmg_msg open_msg[NumTiles][NumPorts][NumVcs];
+    int open_len[NumTiles][NumPorts][NumVcs];
+    longint last_take[NumTiles][NumPorts];
+    lmg_msg tx_pending[NumTiles][NumPorts][longint unsigned];
+    lmg_msg tx_dropped[NumTiles][NumPorts][longint unsigned];
+    bit tx_open[NumTiles][NumPorts];
+    int rx_lost[NumTiles][NumPorts];
+    int tx_lost_open[NumTiles][NumPorts];
+    int reinits[NumTiles][NumPorts];
+    int held_flits[NumTiles][NumPorts];
+    int held_starts[NumTiles][NumPorts];
+    string unsure[NumTiles][NumPorts];
+
+    function new();
+      for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) clear_port(t, p);
+    endfunction
+
+    function void clear_rx(int t, int p);
+      for (int q = 0; q < 1024; q++) taken[t][p][q] = 1'b0;
+      release_at[t][p] = 0;
+      started[t][p].delete();
+      for (int v = 0; v < NumVcs; v++) begin
+        open_msg[t][p][v] = null;
+        open_len[t][p][v] = 0;
+      end
+    endfunction
+
+    function void clear_port(int t, int p);
+      clear_rx(t, p);
+      tx_pending[t][p].delete();
+      tx_dropped[t][p].delete();
+      tx_open[t][p] = 1'b0;
+      rx_lost[t][p] = 0;
+      tx_lost_open[t][p] = 0;
+      reinits[t][p] = 0;
+      held_flits[t][p] = 0;
+      held_starts[t][p] = 0;
+      unsure[t][p] = "";
+      last_take[t][p] = -1000;
+    endfunction
+
+    function lmg_msg lookup(granule_t g);
+      if (g[127:112] == MsgMagic && known.exists(msg_key(g))) return known[msg_key(g)];
+      return null;
+    endfunction
+
+    // A data message accepted at s_axis of its source tile
+    function void accepted(lmg_msg m);
+      if (!enable || m.kind != MsgData || m.payload.size() == 0) return;
+      known[msg_key(m.payload[0])] = m;
+      tx_pending[m.src_tile][m.port][msg_key(m.payload[0])] = m;
+    endfunction
+
+    // A core reset empties the tile and clears its counters
+    function void core_reset(int t);
+      if (!enable) return;
+      for (int p = 0; p < NumPorts; p++) clear_port(t, p);
+      foreach (known[k]) if (known[k].src_tile == 1 - t) known[k].kept_predicted = 1'b0;
+    endfunction
+
+    // A numbered flit leaves the packer of tile t, port p
+    function void numbered(int t, int p, lmg_body_t body);
+      bit last_eom;
+      bit any;
+      if (!enable) return;
+      any = 1'b0;
+      last_eom = 1'b0;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (!body.desc[s].valid) continue;
+        any = 1'b1;
+        last_eom = body.desc[s].eom;
+        if (body.desc[s].som && body.slots[s][127:112] == MsgMagic) begin
+          longint unsigned k;
+          k = msg_key(body.slots[s]);
+          if (tx_pending[t][p].exists(k)) tx_pending[t][p].delete(k);
+          if (tx_dropped[t][p].exists(k)) tx_dropped[t][p].delete(k);
+        end
+      end
+      if (body.cut.valid) tx_open[t][p] = 1'b0;
+      else if (any) tx_open[t][p] = !last_eom;
+    endfunction
+
+    // Release one flit through the framing rules of the receiver
+    function void release_flit(int t, int p, int seq, bit [FlitBits-1:0] plain);
+      lmg_cut_t cut;
+      for (int s = 0; s < NumSlots; s++) begin
+        lmg_desc_t d;
+        int v;
+        d = flit_desc(plain, s);
+        if (!d.valid) continue;
+        v = int'(d.vc);
+        if (d.som) begin
+          lmg_msg m;
+          if (open_msg[t][p][v] != null) open_msg[t][p][v].kept_predicted = 1'b1;
+          m = slot_msg[t][p][seq][s];
+          m.start_released = 1'b1;
+          open_msg[t][p][v] = m;
+          open_len[t][p][v] = 1;
+        end else if (open_msg[t][p][v] == null) begin
+          continue;
+        end else begin
+          open_len[t][p][v]++;
+        end
+        if (d.eom || open_len[t][p][v] == MaxMsgGranules) begin
+          open_msg[t][p][v].kept_predicted = 1'b1;
+          open_msg[t][p][v] = null;
+        end
+      end
+      cut = lmg_flit_t'(plain).cut;
+      if (cut.valid && open_msg[t][p][int'(cut.vc)] != null) begin
+        open_msg[t][p][int'(cut.vc)].kept_predicted = 1'b1;
+        open_msg[t][p][int'(cut.vc)] = null;
+      end
+    endfunction
+
+    // Tile t, port p took a data flit; plain is the flit as its source sent it
+    function void take(int t, int p, int seq, bit [FlitBits-1:0] plain);
+      if (!enable) return;
+      last_take[t][p] = cyc;
+      taken[t][p][seq] = 1'b1;
+      taken_flit[t][p][seq] = plain;
+      for (int s = 0; s < NumSlots; s++) begin
+        lmg_desc_t d;
+        lmg_msg m;
+        d = flit_desc(plain, s);
+        if (!d.valid || !d.som) continue;
+        m = lookup(flit_slot(plain, s));
+        if (m == null) begin
+          m = new();
+          m.kind = MsgDiscard;
+        end
+        m.start_taken = 1'b1;
+        m.start_released = 1'b0;
+        m.kept_predicted = 1'b0;
+        slot_msg[t][p][seq][s] = m;
+        started[t][p].push_back(m);
+      end
+      while (taken[t][p][release_at[t][p]]) begin
+        taken[t][p][release_at[t][p]] = 1'b0;
+        release_flit(t, p, release_at[t][p], taken_flit[t][p][release_at[t][p]]);
+        release_at[t][p] = (release_at[t][p] + 1) % 1024;
+      end
+    endfunction
+
+    function void not_sure(int t, int p, string why);
+      if (enable && unsure[t][p] == "") unsure[t][p] = why;
+    endfunction
+
+    // Re-initialization of tile t, port p
+    function void reinit(int t, int p);
+      int lost;
+      int held;
+      int starts;
+      if (!enable) return;
+      reinits[t][p]++;
+      if (cyc - last_take[t][p] < 16) not_sure(t, p, $sformatf("a flit was taken %0d cycles before the re-initialization", cyc - last_take[t][p]));
+
+      // Receive side
+      lost = 0;
+      starts = 0;
+      foreach (started[t][p][i]) begin
+        lmg_msg m;
+        m = started[t][p][i];
+        if (m.kept_predicted) continue;
+        lost++;
+        if (!m.start_released) starts++;
+        m.lost_predicted = m.kind == MsgData;
+      end
+      held = 0;
+      for (int q = 0; q < 1024; q++) held += int'(taken[t][p][q]);
+      rx_lost[t][p] += lost;
+      held_flits[t][p] = held;
+      held_starts[t][p] = starts;
+      clear_rx(t, p);
+
+      // Transmit side
+      tx_lost_open[t][p] += int'(tx_open[t][p]);
+      tx_open[t][p] = 1'b0;
+      foreach (tx_pending[t][p][k]) tx_dropped[t][p][k] = tx_pending[t][p][k];
+      tx_pending[t][p].delete();
+    endfunction
+
+    function int expected(int t, int p);
+      return rx_lost[t][p] + tx_lost_open[t][p] + tx_dropped[t][p].size();
     endfunction
   endclass
 
@@ -1138,6 +1355,7 @@ package lmg_tb_pkg;
     longint marks[2];
     longint marks_replayed;
     longint unmarked_cuts;
+    bit [FlitBits-1:0] plain_of[int];
 
     function new(int tile_index, int port_index, longint unsigned seed);
       src_tile = tile_index;
@@ -1426,6 +1644,7 @@ package lmg_tb_pkg;
       if (h.data && slot_watch) watch_slot(h, c1);
       if (h.data && iv != null) check_sealed(flit, h, plain);
       else plain = flit;
+      if (h.data) plain_of[int'(h.seq)] = plain;
       if (h.data && cut_watch) watch_cuts(lmg_flit_t'(flit), plain, c1);
       if (h.data && probe != null && probe.enable) begin
         for (int s = 0; s < NumSlots; s++) begin

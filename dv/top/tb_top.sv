@@ -149,6 +149,7 @@ module tb_top;
   lmg_red_model red;
   lmg_latency_probe probe;
   lmg_iv_tracker iv;
+  lmg_lost_model lost;
   lmg_rng test_rng;
   bit tb_ready;
   longint cycle;
@@ -394,6 +395,87 @@ module tb_top;
       end
     end
   end
+
+  // Reorder RAM occupancy of every port
+  logic [NumPorts-1:0][WindowFlits-1:0] probe_reorder_held[NumTiles];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_held_probe
+    assign probe_reorder_held[TileA][p] = u_tile_a.g_port[p].u_port.u_rx_order.u_reorder.held_q;
+    assign probe_reorder_held[TileB][p] = u_tile_b.g_port[p].u_port.u_rx_order.u_reorder.held_q;
+  end
+
+  // Flits that each port takes and numbers, for the lost-message reference
+  logic [NumPorts-1:0] probe_take[NumTiles];
+  logic [NumPorts-1:0][SeqBits-1:0] probe_take_seq[NumTiles];
+  logic [NumPorts-1:0] probe_tag_fail[NumTiles];
+  logic [NumPorts-1:0] probe_numbered[NumTiles];
+  lmg_body_t [NumPorts-1:0] probe_numbered_body[NumTiles];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_lost_probe
+    assign probe_take[TileA][p] = u_tile_a.g_port[p].u_port.u_rx_order.flit_received &&
+                                  !u_tile_a.g_port[p].u_port.u_rx_order.duplicate &&
+                                  !u_tile_a.g_port[p].u_port.u_rx_order.out_of_window;
+    assign probe_take[TileB][p] = u_tile_b.g_port[p].u_port.u_rx_order.flit_received &&
+                                  !u_tile_b.g_port[p].u_port.u_rx_order.duplicate &&
+                                  !u_tile_b.g_port[p].u_port.u_rx_order.out_of_window;
+    assign probe_take_seq[TileA][p] = flit_header(u_tile_a.g_port[p].u_port.u_rx_order.rx_flit.data).seq;
+    assign probe_take_seq[TileB][p] = flit_header(u_tile_b.g_port[p].u_port.u_rx_order.rx_flit.data).seq;
+    assign probe_tag_fail[TileA][p] = u_tile_a.g_port[p].u_port.u_rx_order.tag_fail;
+    assign probe_tag_fail[TileB][p] = u_tile_b.g_port[p].u_port.u_rx_order.tag_fail;
+    assign probe_numbered[TileA][p] = u_tile_a.g_port[p].u_port.u_tx_pack.flit.valid &&
+                                      u_tile_a.g_port[p].u_port.u_tx_pack.flit_ready;
+    assign probe_numbered[TileB][p] = u_tile_b.g_port[p].u_port.u_tx_pack.flit.valid &&
+                                      u_tile_b.g_port[p].u_port.u_tx_pack.flit_ready;
+    assign probe_numbered_body[TileA][p] = u_tile_a.g_port[p].u_port.u_tx_pack.flit.body;
+    assign probe_numbered_body[TileB][p] = u_tile_b.g_port[p].u_port.u_tx_pack.flit.body;
+  end
+
+  always @(posedge clk) begin : lost_monitor
+    if (tb_ready && lost.enable) begin
+      lost.cyc = cycle;
+      for (int t = 0; t < NumTiles; t++) begin
+        if (rst_n[t] !== 1'b1) begin
+          lost.core_reset(t);
+          continue;
+        end
+        for (int p = 0; p < NumPorts; p++) begin
+          if (probe_numbered[t][p] === 1'b1) lost.numbered(t, p, probe_numbered_body[t][p]);
+          if (probe_tag_fail[t][p] === 1'b1) lost.not_sure(t, p, "a flit failed its tag check");
+          if (probe_take[t][p] === 1'b1) begin
+            int seq;
+            seq = int'(probe_take_seq[t][p]);
+            if (chan[1-t][p].plain_of.exists(seq)) lost.take(t, p, seq, chan[1-t][p].plain_of[seq]);
+            else lost.not_sure(t, p, $sformatf("sequence %0d taken, but never seen on the channel", seq));
+          end
+          if (probe_reinit[t][p] === 1'b1) begin
+            lost.reinit(t, p);
+            chan[t][p].plain_of.delete();
+          end
+        end
+      end
+    end
+  end
+
+  // Compare every lost_message counter with the reference
+  task automatic check_lost(string name);
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        logic [31:0] value;
+        read_counter(t, p, CntLostMessage, value);
+        lmg_tb_log::info($sformatf("%s: tile %s port %0d lost_message %0d, expected %0d (receive %0d, transmit %0d open and %0d dropped), last re-initialization held %0d flits and %0d starts",
+                                   name, tile_name(t), p, value, lost.expected(t, p), lost.rx_lost[t][p],
+                                   lost.tx_lost_open[t][p], lost.tx_dropped[t][p].size(), lost.held_flits[t][p],
+                                   lost.held_starts[t][p]));
+        if (lost.unsure[t][p] != "") begin
+          lmg_tb_log::fail($sformatf("%s: tile %s port %0d: lost messages cannot be predicted, %s", name, tile_name(t),
+                                     p, lost.unsure[t][p]));
+        end else if (int'(value) != lost.expected(t, p)) begin
+          lmg_tb_log::fail($sformatf("%s: tile %s port %0d lost_message %0d, expected %0d", name, tile_name(t), p,
+                                     value, lost.expected(t, p)));
+        end
+      end
+    end
+  endtask
 
   // Complete messages that a receive buffer keeps at its re-initialization must arrive in full,
   // so the scoreboard holds them strictly again. They are the oldest of their stream, because
@@ -1538,6 +1620,7 @@ module tb_top;
   task automatic test_retrain_mid_traffic();
     logic [31:0] retrains;
     set_channels(16, 2, 1'b0);
+    lost.enable = 1'b1;
     bring_up(1'b0);
     traffic_all(200, '1);
     wait_cycles(2000);
@@ -1551,6 +1634,17 @@ module tb_top;
     if (retrains == 0) lmg_tb_log::fail("retrain_mid_traffic: no retrain counted on A port 1");
     read_counter(TileB, 2, CntRetrain, retrains);
     if (retrains == 0) lmg_tb_log::fail("retrain_mid_traffic: no retrain counted on B port 2");
+
+    // A retrain re-initializes nothing, so no message is counted lost
+    check_lost("retrain_mid_traffic");
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (lost.reinits[t][p] != 1) begin
+          lmg_tb_log::fail($sformatf("retrain_mid_traffic: tile %s port %0d re-initialized %0d times, once expected at bring-up",
+                                     tile_name(t), p, lost.reinits[t][p]));
+        end
+      end
+    end
     finish_test();
   endtask
 
@@ -1611,13 +1705,24 @@ module tb_top;
     wait_links('1, 60000);
   endtask
 
-  // Core reset of tile B alone; the crossbar on B drops what it was sending
+  // Core reset of tile B alone; the crossbar on B drops what it was sending. Every flit from B
+  // that follows a lost one is held by A in its reorder buffer until A re-initializes.
   task automatic test_reset_core_mid_traffic();
+    int held[NumPorts];
     set_channels(16, 0, 1'b0);
+    lost.enable = 1'b1;
     bring_up(1'b0);
     traffic_all(400, '1);
     wait_cycles(3000);
-    lmg_tb_log::info("reset_core_mid_traffic: core reset of tile B");
+    lmg_tb_log::info("reset_core_mid_traffic: every copy of the next data flit from B destroyed, flits behind it held by A");
+    for (int p = 0; p < NumPorts; p++) chan[TileB][p].kill_next(1, -1);
+    wait_cycles(400);
+    for (int p = 0; p < NumPorts; p++) begin
+      held[p] = $countones(probe_reorder_held[TileA][p]);
+      chan[TileB][p].release_seq(chan[TileB][p].picked_seq);
+    end
+    lmg_tb_log::info($sformatf("reset_core_mid_traffic: core reset of tile B, A holds %0d, %0d, %0d and %0d flits",
+                               held[0], held[1], held[2], held[3]));
     core_reset(TileB, 1'b1);
     wait_cycles(500);
     sb.lossy = 1'b0;
@@ -1626,12 +1731,20 @@ module tb_top;
     wait_drain(200000);
     sb.drop_lossy();
     lmg_tb_log::info($sformatf("reset_core_mid_traffic: %0d lossy messages lost, %0d delivered error-marked", sb.lost, sb.truncated));
+    check_lost("reset_core_mid_traffic");
+    for (int p = 0; p < NumPorts; p++) begin
+      if (lost.held_flits[TileA][p] == 0 || lost.held_starts[TileA][p] == 0 || lost.rx_lost[TileA][p] == 0) begin
+        lmg_tb_log::fail($sformatf("reset_core_mid_traffic: A port %0d re-initialized with %0d flits and %0d message starts held, %0d messages dropped",
+                                   p, lost.held_flits[TileA][p], lost.held_starts[TileA][p], lost.rx_lost[TileA][p]));
+      end
+    end
     finish_test();
   endtask
 
   // Core reset of tile A while its sources are inside messages; they carry on without a start
   task automatic test_reset_core_mid_message();
     set_channels(16, 0, 1'b0);
+    lost.enable = 1'b1;
     bring_up(1'b0);
     for (int p = 0; p < NumPorts; p++) src[TileA][p].valid_pct = 50;
     traffic_all(300, '1, 16, 32);
@@ -1645,6 +1758,13 @@ module tb_top;
     traffic_all(60, '1);
     wait_drain(200000);
     lmg_tb_log::info($sformatf("reset_core_mid_message: %0d lossy messages lost, %0d delivered error-marked", sb.lost, sb.truncated));
+    check_lost("reset_core_mid_message");
+    begin
+      int dropped;
+      dropped = 0;
+      for (int p = 0; p < NumPorts; p++) dropped += lost.expected(TileB, p);
+      if (dropped == 0) lmg_tb_log::fail("reset_core_mid_message: B dropped no message at its re-initialization");
+    end
     finish_test();
   endtask
 
@@ -2195,6 +2315,8 @@ module tb_top;
     red = new();
     probe = new();
     iv = new();
+    lost = new();
+    sb.lost_model = lost;
     sb.red = red;
     sb.track_wire = TbCfg.EnableSec;
     for (int t = 0; t < NumTiles; t++) begin
