@@ -95,13 +95,18 @@ Weaknesses found by reasoning or probes
   ``dv/verilate.sh`` verilates first, which Verilator does one block at a time, and only then
   compiles in parallel.
 
-* Messages held in the reorder RAM when a link is re-initialized are dropped without a
-  ``lost_message`` count.
-* ``reset_credit_hold_a`` and ``reset_credit_hold_b`` print ``lost_message`` but do not compare
-  it with the messages that the scoreboard saw lost, because of the entry above and because the
-  reset tile's own counters restart at zero. In these tests the senders are out of credit at
-  the reset, so few partial tails are in flight. Dropping a partial tail is exercised by
-  ``reset_core_mid_traffic``.
+* ``lost_message`` counts only what a re-initialization drops from the port's own state (see
+  the interface specification, section Re-initialization). A message in numbered flits that
+  never reached the peer, or that the peer lost in its own core reset, is counted by neither
+  end, because the transmitter cannot tell it from one that was delivered.
+* The top-level reference of ``lost_message`` cannot place a flit that a port took in the 16
+  cycles before its re-initialization, or a flit that failed its tag check, and then fails the
+  check as unpredictable. Both ends take no flit in training, so a re-initialization after a
+  training never meets the first case. The receive ordering unit test covers both cases with
+  its own reference.
+* No test re-initializes a port in engine mode with VC 2 starts held in the receive path, so
+  the rule that counts them, and excludes those already passed to the reduction engine, is
+  not exercised.
 * The channel monitor opens only flits that leave the transmitter with a good CRC. A flit sent
   with a bad CRC is not framed, so a (key, IV) reuse in such a flit would not be seen by
   ``lmg_iv_tracker``, although an eavesdropper on the link would see it.

@@ -1828,6 +1828,7 @@ module tb_top;
     logic [31:0] value;
     peer = 1 - reset_tile;
     set_channels(16, 0, 1'b0);
+    lost.enable = 1'b1;
     bring_up(1'b0);
     credit_watch = 1'b1;
 
@@ -1895,6 +1896,7 @@ module tb_top;
     lmg_tb_log::info($sformatf("%s: %0d messages delivered, %0d lost, %0d error-marked, lost_message %0d on tile %s",
                                name, sb.delivered, sb.lost, sb.truncated, kept, tile_name(peer)));
     if (retrain && (sb.lost != 0 || sb.truncated != 0)) lmg_tb_log::fail($sformatf("%s: messages lost on a retrain", name));
+    check_lost(name);
     credit_watch = 1'b0;
     finish_test();
   endtask
