@@ -822,6 +822,7 @@ package lmg_tb_pkg;
 
     // Release one flit through the framing rules of the receiver
     function void release_flit(int t, int p, int seq, bit [FlitBits-1:0] plain);
+      lmg_flit_t f;
       lmg_cut_t cut;
       for (int s = 0; s < NumSlots; s++) begin
         lmg_desc_t d;
@@ -846,7 +847,8 @@ package lmg_tb_pkg;
           open_msg[t][p][v] = null;
         end
       end
-      cut = lmg_flit_t'(plain).cut;
+      f = lmg_flit_t'(plain);
+      cut = f.cut;
       if (cut.valid && open_msg[t][p][int'(cut.vc)] != null) begin
         open_msg[t][p][int'(cut.vc)].kept_predicted = 1'b1;
         open_msg[t][p][int'(cut.vc)] = null;
