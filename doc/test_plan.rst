@@ -207,6 +207,8 @@ Test                       What it checks                                       
                            replayed flit on A's lanes, at most 24 cycles        target
 ``retrain_mid_traffic``    Software retrain on one port and loss of lock on     Lossless
                            another during traffic; retrain counted, exact       retrain
+                           delivery, no re-initialization after bring-up and
+                           ``lost_message`` zero on every port
 ``retrain_mid_replay``     Retrain requested with replays outstanding and       Retrain
                            errors at 5e-2                                       mid-replay at
                                                                                 random, corner
@@ -271,22 +273,33 @@ Resets
 ============================ ================================================== ================
 Test                         What it checks                                     Covers
 ============================ ================================================== ================
-``reset_core_mid_traffic``   Core reset of B alone in traffic on every VC; A    Review row 6
-                             delivers only whole or error-marked messages,
-                             traffic after re-initialization is exact
+``reset_core_mid_traffic``   Core reset of B alone in traffic on every VC,      Review row 6,
+                             after every copy of one data flit from B on each   lost-message
+                             port was destroyed, so A holds flits behind the    count
+                             hole (at least one flit and one message start per
+                             port at A's re-initialization). A delivers only
+                             whole or error-marked messages, never one that the
+                             reference counts lost, and every message that A
+                             kept whole. ``lost_message`` of every port equals
+                             the reference and is above zero on A. Traffic
+                             after re-initialization is exact
 ``reset_credit_hold_a``      Both tiles hold ``m_vc_ready`` low until every     Review rows 6
                              receive buffer holds more than 1,024 granules,     and 17,
                              then A is reset. B delivers every message it kept  credits across
                              in full, fresh traffic is exact, and credit is     a re-
-                             back to 2,048 granules on every VC once idle       initialization
+                             back to 2,048 granules on every VC once idle.      initialization
+                             ``lost_message`` of every port equals the
+                             reference
 ``reset_credit_hold_b``      The same with B reset                              Review rows 6
                                                                                 and 17
 ``retrain_credit_hold``      The same with a retrain of every port of A in      Review row 17,
                              place of the reset; nothing lost, no               lossless
                              re-initialization                                  retrain
-``reset_core_mid_message``   Core reset of A with ``s_axis`` and ``m_axis``     Review row 14
-                             messages open; the crossbar carries on without a
-                             start and the tile drops those beats
+``reset_core_mid_message``   Core reset of A with ``s_axis`` and ``m_axis``     Review row 14,
+                             messages open; the crossbar carries on without a   lost-message
+                             start and the tile drops those beats.              count
+                             ``lost_message`` of every port equals the
+                             reference, and B drops at least one message
 ``reset_apb_alone``          APB reset of A in traffic; the first access after  Reset of one
                              it reads ID or ends with PSLVERR, the next reads   domain
                              ID, core registers keep their values
@@ -298,6 +311,17 @@ Test                         What it checks                                     
 
 During a core reset the testbench also checks, every cycle, that TREADY, TVALID on ``m_axis``
 and ``s_vc_ready`` of the tile in reset are low.
+
+The lost-message reference (``lmg_lost_model``) applies the rules of the interface
+specification, section Re-initialization. On the receive side it follows each flit that a port
+takes (from the ``rx_order`` events) with the content its source sent (from the channel
+monitor), releases the flits in sequence order through the framing rules and, at a
+re-initialization, counts every message whose start was taken and whose end was not released.
+On the transmit side it follows the numbered flits of the packer, counts the message left open
+by the last one, and counts every message accepted at ``s_axis`` before the re-initialization
+whose start never reaches a numbered flit. A core reset clears the tile's part. The reference
+cannot place a flit taken in the 16 cycles before a re-initialization or a flit that failed
+its tag check, and the check then fails.
 
 The three credit tests check every cycle, through testbench probes, that no transmit credit
 and no receive buffer exceeds 2,048 granules, and, while both ends of a port are active, that
@@ -582,8 +606,8 @@ Residue error on a last beat, then twice on one beat ``corner_residue_last``
 ==================================================== ==============================================
 
 The following are driven by the stimulus and reported in the log, but not yet checked as
-events: ``m_vc_ready`` toggling at a message start (``random_traffic``), messages lost or
-error-marked by a peer reset (``reset_core_mid_traffic``, which prints both counts), rank 0
+events: ``m_vc_ready`` toggling at a message start (``random_traffic``), messages
+error-marked by a peer reset (``reset_core_mid_traffic``, which prints the count), rank 0
 arriving last (``red_many_contexts``, ``red_rank0_last``), and the engine stalled by a full
 result queue (``red_port_mask``).
 
