@@ -227,8 +227,12 @@ except in ``lsm_replay_limit``, and ends with exact delivery. Every phase reads 
 before and after, and fails unless only the ports that it aims at moved, by the expected count.
 The channel model's link controls are used here: a silent channel (no lane valid at all), a cut
 of a given number of whole flits that starts and ends at flit boundaries (and ends early when
-the transmitter leaves flit mode), and a pattern that destroys a fixed number of evenly spread
-flits in every run of a given length.
+the transmitter leaves flit mode), a pattern that destroys a fixed number of evenly spread
+flits in every run of a given length, and a flit block that destroys every lane word without
+the training pattern. The cut and the pattern act only from the second flit of a link, because
+the channel finds flit phase from the first, while the block also destroys that first flit, so a
+receiver trains but gets no CRC-good flit. A probe of each port's link state records when it
+enters and leaves resync and the state that follows.
 
 ========================== ==================================================== ================
 Test                       What it checks                                       Covers
@@ -265,6 +269,22 @@ Test                       What it checks                                       
                            retrain once. B port 2 disabled for 200 cycles and   peer triggers
                            enabled: A port 2 retrains on the peer's TS1 within
                            1,000 cycles, B port 2 does not count a retrain
+``lsm_resync_timeout``     Every flit from B to A port 2 destroyed while        Training
+                           training words pass, and A's heartbeat, loss of      time-out in
+                           lock, error window and both replay limits out of     resync
+                           reach, with a ``TRAINING`` period of 8,192 and its
+                           interrupt enabled. After a software retrain A must
+                           enter resync (link state probe), ``STATUS`` must
+                           read resync during the stay, and ``irq`` stays low.
+                           A must leave for retrain after 8,191 to 8,194
+                           cycles, with ``irq``, ``IRQ_SUMMARY`` port 2 only,
+                           ``IRQ_STATUS`` bit 19, ``training_timeout`` up by
+                           one and ``STATUS`` retrain with training failed,
+                           read while B to A is silent. Then the flits pass
+                           again: both ends go active through resync,
+                           training failed clears, A and B port 2 count two
+                           retrains, no other port moves, no ``lost_message``
+                           and exact delivery
 ========================== ==================================================== ================
 
 Resets
@@ -589,6 +609,7 @@ Retrain by each trigger, at and beside its limit     ``lsm_error_window``, ``lsm
                                                      ``lsm_heartbeat``, ``lsm_replay_limit``,
                                                      ``lsm_sw_peer``
 Training time-out interrupt, engine stalled          ``lsm_train_timeout``
+Training time-out in resync, interrupt, recovery     ``lsm_resync_timeout``
 Receive buffers more than half full at a core reset  ``reset_credit_hold_a``, ``reset_credit_hold_b``
 Receive buffers more than half full at a retrain     ``retrain_credit_hold``
 PSLVERR during core reset                            ``reset_apb_in_core_reset``

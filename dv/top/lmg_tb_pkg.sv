@@ -47,6 +47,7 @@ package lmg_tb_pkg;
   typedef logic [BlockBits-1:0] block_t;
 
   localparam logic [15:0] MsgMagic = 16'hA5C3;
+  localparam logic [63:0] TrainingPattern = 64'hD3A5_6C1E_2B97_F048;
   localparam int unsigned NumTiles = 2;
   localparam int unsigned NumStreams = NumTiles * NumPorts * NumVcs;
 
@@ -1598,6 +1599,7 @@ package lmg_tb_pkg;
       flit_flip_ppm = 0;
       corrupt_left = 0;
       destroy_left = 0;
+      block_flits = 1'b0;
     endfunction
 
     // Empty the lines; call only while the link is held down
@@ -1717,6 +1719,7 @@ package lmg_tb_pkg;
       v = in_valid;
       monitor(cyc, in_data, in_valid, d);
       link_cut(in_valid, v);
+      block_flit_words(v, d);
 
       // Damage lane words
       for (int l = 0; l < NumLanes; l++) begin
@@ -2001,6 +2004,26 @@ package lmg_tb_pkg;
 
     function bit cut_done();
       return cut_flits == 0 && !cutting;
+    endfunction
+
+    // Destroy every flit word from the first one on and pass training words untouched, so the
+    // receiver trains but never gets a CRC-good flit. Flit-phase damage starts only at the
+    // second flit of a link, which would let the first one through.
+    bit block_flits;
+    longint blocked_words;
+
+    function bit training_word(logic [LaneBits-1:0] word);
+      return word[63:0] == TrainingPattern && word[127:64] == TrainingPattern;
+    endfunction
+
+    function void block_flit_words(logic [NumLanes-1:0] v, inout logic [NumLanes-1:0][LaneBits-1:0] d);
+      bit training;
+      if (!block_flits || v === '0) return;
+      training = 1'b0;
+      for (int l = 0; l < NumLanes; l++) if (v[l] === 1'b1 && training_word(d[l])) training = 1'b1;
+      if (training) return;
+      for (int b = 0; b < 16; b++) d[1][8*b+:8] ^= 8'(rng.range(1, 255));
+      blocked_words++;
     endfunction
   endclass
 

@@ -277,6 +277,39 @@ module tb_top;
     end
   end
 
+  // Link state probe of every port: the last resync stay, its length and the state after it
+  logic [NumPorts-1:0][2:0] probe_state[NumTiles];
+  bit [2:0] resync_seen[NumTiles][NumPorts];
+  longint resync_stays[NumTiles][NumPorts];
+  longint resync_entered[NumTiles][NumPorts];
+  longint resync_left[NumTiles][NumPorts];
+  bit [2:0] resync_next[NumTiles][NumPorts];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_state_probe
+    assign probe_state[TileA][p] = 3'(u_tile_a.g_port[p].u_port.u_lsm.state);
+    assign probe_state[TileB][p] = 3'(u_tile_b.g_port[p].u_port.u_lsm.state);
+  end
+
+  /* verilator lint_off BLKSEQ */  // read by the test tasks
+  always @(posedge clk) begin : resync_probe
+    if (tb_ready) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (probe_state[t][p] == 3'(LinkResync) && resync_seen[t][p] != 3'(LinkResync)) begin
+            resync_stays[t][p]++;
+            resync_entered[t][p] = cycle;
+          end
+          if (probe_state[t][p] != 3'(LinkResync) && resync_seen[t][p] == 3'(LinkResync)) begin
+            resync_left[t][p] = cycle;
+            resync_next[t][p] = probe_state[t][p];
+          end
+          resync_seen[t][p] = probe_state[t][p];
+        end
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
   // Goodput probes of every port: tile A sends, tile B receives
   logic [NumPorts-1:0] probe_hole_wait;
   logic [NumPorts-1:0] probe_backlog;
@@ -2428,6 +2461,7 @@ module tb_top;
   `LMG_TEST_PROCESS("lsm_heartbeat", test_lsm_heartbeat())
   `LMG_TEST_PROCESS("lsm_replay_limit", test_lsm_replay_limit())
   `LMG_TEST_PROCESS("lsm_sw_peer", test_lsm_sw_peer())
+  `LMG_TEST_PROCESS("lsm_resync_timeout", test_lsm_resync_timeout())
   initial begin
     int unsigned run_seed;
     wait (test_go);
