@@ -404,7 +404,8 @@ Each test builds one corner case of the requirements with directed channel fault
 writes, and fails when its precondition did not occur. The link tests run in every build, and
 the last two need the reduction engine.
 
-============================== ================================================ =========Test                           Stimulus, precondition and check                 Covers
+============================== ================================================ ================
+Test                           Stimulus, precondition and check                 Covers
 ============================== ================================================ ================
 ``corner_wrap_replay``         Data flit 1020 of A port 0 and its first two     Corner case:
                                replays destroyed, and flit 1 after the wrap     replay lost
@@ -453,11 +454,13 @@ the last two need the reduction engine.
                                every port
 ============================== ================================================ ================
 
-The test takes the first two data flits on port 1 as the extra contributions and requires them
-within 28 cycles of the first data flit of the last operand on port 0. A beat that fails once
-and is executed again spends at least two passes of 16 cycles in the ALU, so a contribution
-within that bound reaches the engine before that chunk can have been released.
-=======
+The test finds, from the slot descriptors, the flit in which each reduction message on port 1
+ends after the last operand is queued. It requires exactly two such messages, the extra
+contributions, and both of their last flits within 28 cycles of the first data flit of the last
+operand on port 0. A beat that fails once and is executed again spends at least two passes of 16
+cycles in the ALU, so a contribution complete within that bound reaches the engine before that
+chunk can have been released.
+
 Constrained-random regression
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -1266,6 +1266,7 @@ package lmg_tb_pkg;
     lmg_header_t header;
     logic        destroyed;
     logic        flipped;
+    logic [NumVcs-1:0][3:0] ends;  // messages that end in the flit, per VC
   } lmg_flit_rec_t;
 
   // (key, IV) reuse check for the security build: one ciphertext per pair over the run
@@ -1643,6 +1644,12 @@ package lmg_tb_pkg;
         rec.header = h;
         rec.destroyed = cur_destroy;
         rec.flipped = cur_flip;
+        rec.ends = '0;
+        for (int s = 0; s < NumSlots; s++) begin
+          lmg_desc_t d;
+          d = flit_desc(flit, s);
+          if (h.data && d.valid && d.eom) rec.ends[d.vc] = rec.ends[d.vc] + 4'd1;
+        end
         log.push_back(rec);
       end
       if (h.data && slot_watch) watch_slot(h, c1);

@@ -420,6 +420,19 @@
     return -1;
   endfunction
 
+  // Cycle of the second half of the flit in which each message on a VC ends, first copies only
+  function automatic void corner_message_ends(int t, int p, int from, lmg_vc_e vc, ref longint ends[$]);
+    bit seen[int];
+    ends.delete();
+    for (int i = from; i < chan[t][p].log.size(); i++) begin
+      lmg_flit_rec_t rec;
+      rec = chan[t][p].log[i];
+      if (!rec.header.data || seen.exists(int'(rec.header.seq))) continue;
+      seen[int'(rec.header.seq)] = 1'b1;
+      for (int n = 0; n < int'(rec.ends[vc]); n++) ends.push_back(rec.second_cycle);
+    end
+  endfunction
+
   // Residue errors on the final beat of a context: once re-executed, twice poisoned
   task automatic test_corner_residue_last();
     lmg_red_ctx_cfg list[$];
@@ -429,7 +442,7 @@
     int from_0;
     int from_1;
     longint final_at;
-    longint extra_at[2];
+    longint extra_at[$];
     logic [31:0] value;
     logic [31:0] residues;
     logic [31:0] poisoned;
@@ -474,14 +487,17 @@
     corner_wait_result(0, chunks - 1, 5000);
     wait_cycles(300);
     final_at = corner_next_data(TileA, 0, from_0, 0);
-    extra_at[0] = corner_next_data(TileA, 1, from_1, 0);
-    extra_at[1] = corner_next_data(TileA, 1, from_1, 1);
-    lmg_tb_log::info($sformatf("corner_residue_last: last operand on A port 0 at cycle %0d, extra contributions on port 1 %0d and %0d cycles later",
+    corner_message_ends(TileA, 1, from_1, VcReduction, extra_at);
+    if (final_at < 0 || extra_at.size() != 2) begin
+      lmg_tb_log::fail($sformatf("corner_residue_last: %0d reduction messages ended on A port 1 after the last operand, expected the two extra contributions",
+                                 extra_at.size()));
+    end
+    lmg_tb_log::info($sformatf("corner_residue_last: last operand on A port 0 at cycle %0d, extra contributions on port 1 complete %0d and %0d cycles later",
                                final_at, extra_at[0] - final_at, extra_at[1] - final_at));
 
-    // Both arrive before a twice-executed beat of 16 ALU cycles can have verified
-    if (final_at < 0 || extra_at[1] < 0 || extra_at[0] - final_at > 28 || extra_at[1] - final_at > 28) begin
-      lmg_tb_log::fail("corner_residue_last: extra contributions not sent within 28 cycles of the last operand");
+    // Both are complete before a twice-executed beat of 16 ALU cycles can have verified
+    if (extra_at[0] - final_at > 28 || extra_at[1] - final_at > 28) begin
+      lmg_tb_log::fail("corner_residue_last: extra contributions not complete within 28 cycles of the last operand");
     end
     reg_expect(TileB, RedBase + RegRedResidues, 1);
     reg_expect(TileB, RedBase + RegRedPoisoned, 0);
