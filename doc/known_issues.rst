@@ -132,14 +132,21 @@ Weaknesses found by reasoning or probes
   leaves A, one attempt per context. At seeds 1 to 3 the sixth attempt (30 cycles) hit. If the
   engine's latency changes, the window can leave the sweep, and the test then fails on its
   precondition rather than on a design fault.
-* The two contributions that ``corner_residue_last`` sends beyond rank 1's credit are queued
-  6 and 22 cycles after the last operand, but a nine-granule message can span two flits, and
-  the test takes the first two data flits on port 1 as the two contributions. The log gives
-  6 and 8 cycles, two consecutive flits, which points to the two flits of the first
-  contribution, so the 28-cycle bound is most likely not checked for the second one. Taking the flit in which each message ends, from the
-  slot descriptors, would fix this. Nothing makes the second contribution arrive after the
-  first check of the failed beat either, so a slot released at the first failure rather than
-  after verification may go unnoticed.
+* ``corner_residue_last`` times each of its two extra contributions by the flit in which the
+  message ends, found from the slot descriptors, and requires exactly two reduction messages on
+  port 1 and both within 28 cycles of the first data flit of the last operand. At seeds 1 to 3
+  in the default build they end 8 and 24 cycles after it. The second ends only 4 cycles inside
+  the bound, so a little more transmit latency on port 1 would fail the test on its stimulus
+  rather than on a design fault. Nothing makes the second contribution arrive after the first
+  check of the failed beat, so a slot released at the first failure rather than after
+  verification may go unnoticed.
+* ``lsm_resync_timeout`` sets A's ``HEARTBEAT`` to 0. The other case in which the training
+  timer ends resync, a heartbeat longer than ``TRAINING``, is not run. The test also turns off
+  loss of lock and the error window on A and raises the replay limits of both ends, because a
+  link whose flits are all destroyed would retrain by those triggers first. Whether the replay
+  timer runs in resync is not clear from the interface specification (section Link management
+  lists the replay trigger for resync and active, section Time-outs only for active), and no
+  test checks it.
 * ``corner_lost_ack`` raises A's ``LOCK_LOSS`` to 250 and its error threshold to 1,000. Every
   flit from an idle peer carries an ACK, so with the reset values the ACKs cannot be lost for
   longer than the replay timer (256 cycles) without 16 bad flits in a row, which retrains the
