@@ -140,13 +140,11 @@ Weaknesses found by reasoning or probes
   rather than on a design fault. Nothing makes the second contribution arrive after the first
   check of the failed beat, so a slot released at the first failure rather than after
   verification may go unnoticed.
-* ``lsm_resync_timeout`` sets A's ``HEARTBEAT`` to 0. The other case in which the training
-  timer ends resync, a heartbeat longer than ``TRAINING``, is not run. The test also turns off
-  loss of lock and the error window on A and raises the replay limits of both ends, because a
-  link whose flits are all destroyed would retrain by those triggers first. Whether the replay
-  timer runs in resync is not clear from the interface specification (section Link management
-  lists the replay trigger for resync and active, section Time-outs only for active), and no
-  test checks it.
+* ``lsm_resync_timeout`` turns off loss of lock and the error window on A and raises the replay
+  limits of both ends, because a link whose flits are all destroyed would retrain by those
+  triggers before the training timer expires. Whether the replay timer runs in resync is not
+  clear from the interface specification (section Link management lists the replay trigger for
+  resync and active, section Time-outs only for active), and no test checks it.
 * ``corner_lost_ack`` raises A's ``LOCK_LOSS`` to 250 and its error threshold to 1,000. Every
   flit from an idle peer carries an ACK, so with the reset values the ACKs cannot be lost for
   longer than the replay timer (256 cycles) without 16 bad flits in a row, which retrains the

@@ -270,10 +270,11 @@ Test                       What it checks                                       
                            enabled: A port 2 retrains on the peer's TS1 within
                            1,000 cycles, B port 2 does not count a retrain
 ``lsm_resync_timeout``     Every flit from B to A port 2 destroyed while        Training
-                           training words pass, and A's heartbeat, loss of      time-out in
-                           lock, error window and both replay limits out of     resync
-                           reach, with a ``TRAINING`` period of 8,192 and its
-                           interrupt enabled. After a software retrain A must
+                           training words pass, and A's loss of lock, error     time-out in
+                           window and both replay limits out of reach, with a   resync
+                           ``TRAINING`` period of 8,192 and its interrupt
+                           enabled. Run twice, with A's ``HEARTBEAT`` at 0
+                           and at 16,384. After a software retrain A must
                            enter resync (link state probe), ``STATUS`` must
                            read resync during the stay, and ``irq`` stays low.
                            A must leave for retrain after 8,191 to 8,194
@@ -283,8 +284,8 @@ Test                       What it checks                                       
                            read while B to A is silent. Then the flits pass
                            again: both ends go active through resync,
                            training failed clears, A and B port 2 count two
-                           retrains, no other port moves, no ``lost_message``
-                           and exact delivery
+                           retrains in each run, no other port moves, no
+                           ``lost_message`` and exact delivery
 ========================== ==================================================== ================
 
 Resets

@@ -348,7 +348,8 @@
   endtask
 
   // Every flit from B to A port 2 is destroyed while training words pass, so A trains and waits
-  // in resync. With A's other triggers off, only its training timer can end the stay.
+  // in resync. With A's other triggers off, only its training timer can end the stay, first with
+  // the heartbeat off and then with a heartbeat twice the training period.
   task automatic test_lsm_resync_timeout();
     lsm_counts_t retrain_base;
     lsm_counts_t timeout_base;
@@ -365,6 +366,7 @@
     longint last_read;
     int status_reads;
     int period;
+    int heartbeat;
     int port;
     period = 8192;
     port = 2;
@@ -373,120 +375,125 @@
 
     // Leave the training timer as the only way out of resync on A port 2
     reg_write(TileA, port_reg(port, RegTraining), 32'(period));
-    reg_write(TileA, port_reg(port, RegHeartbeat), 0);
     reg_write(TileA, port_reg(port, RegLockLoss), 0);
     reg_write(TileA, port_reg(port, RegErrorWindow), (32'hFFFF << 16) | 32'd12);
     reg_write(TileA, port_reg(port, RegReplay), (32'd255 << 16) | 32'hFFFF);
     reg_write(TileB, port_reg(port, RegReplay), (32'd255 << 16) | 32'hFFFF);
     reg_write(TileA, port_reg(port, RegIrqEnable), IrqTrainingTimeout);
-    reg_expect(TileA, port_reg(port, RegIrqStatus), 0, IrqTrainingTimeout);
-    if (irq[TileA] !== 1'b0) lmg_tb_log::fail("lsm_resync_timeout: A's interrupt is not low before the test");
-    lsm_traffic(400);
-    wait_cycles(1000);
 
-    // Block the flits to A and retrain it
-    lmg_tb_log::info($sformatf("lsm_resync_timeout: flits from B to A port %0d destroyed, TRAINING %0d, software retrain of A",
-                               port, period));
-    lsm_snapshot(CntRetrain, retrain_base);
-    lsm_snapshot(CntTrainingTimeout, timeout_base);
-    lsm_snapshot(CntLostMessage, lost_base);
-    stays_before = resync_stays[TileA][port];
-    blocked_before = chan[TileB][port].blocked_words;
-    chan[TileB][port].block_flits = 1'b1;
-    reg_write(TileA, port_reg(port, RegPortCtrl), CtrlEnable | CtrlRetrain);
+    // Run the stay with the heartbeat off, then with a heartbeat twice the training period
+    for (int phase = 0; phase < 2; phase++) begin
+      heartbeat = phase == 0 ? 0 : 2 * period;
+      reg_write(TileA, port_reg(port, RegHeartbeat), 32'(heartbeat));
+      reg_expect(TileA, port_reg(port, RegIrqStatus), 0, IrqTrainingTimeout);
+      if (irq[TileA] !== 1'b0) lmg_tb_log::fail("lsm_resync_timeout: A's interrupt is not low before the block");
+      lsm_traffic(400);
+      wait_cycles(1000);
 
-    // Wait for A to finish training and enter resync
-    start = cycle;
-    while (resync_stays[TileA][port] == stays_before) begin
-      if (cycle - start > 40000) lmg_tb_log::fail("lsm_resync_timeout: A never entered resync after the retrain");
-      wait_cycles(1);
-    end
-    entered = resync_entered[TileA][port];
-    lsm_errors(TileA, port, errors_before);
-    reg_read(TileA, port_reg(port, RegStatus), value);
-    if (value[2:0] != 3'(LinkResync) || resync_left[TileA][port] > entered) begin
-      lmg_tb_log::fail($sformatf("lsm_resync_timeout: A STATUS %08h after entering resync, expected resync", value));
-    end
-    lmg_tb_log::info($sformatf("lsm_resync_timeout: A in resync from cycle %0d, STATUS %08h", entered, value));
+      // Block the flits to A and retrain it
+      lmg_tb_log::info($sformatf("lsm_resync_timeout: flits from B to A port %0d destroyed, TRAINING %0d, HEARTBEAT %0d, software retrain of A",
+                                 port, period, heartbeat));
+      lsm_snapshot(CntRetrain, retrain_base);
+      lsm_snapshot(CntTrainingTimeout, timeout_base);
+      lsm_snapshot(CntLostMessage, lost_base);
+      stays_before = resync_stays[TileA][port];
+      blocked_before = chan[TileB][port].blocked_words;
+      chan[TileB][port].block_flits = 1'b1;
+      reg_write(TileA, port_reg(port, RegPortCtrl), CtrlEnable | CtrlRetrain);
 
-    // Stay in resync for the period, with STATUS showing it and the interrupt low
-    status_reads = 0;
-    last_read = cycle;
-    while (resync_left[TileA][port] <= entered) begin
-      if (cycle - entered < longint'(period) - 4 && irq[TileA] === 1'b1) begin
-        lmg_tb_log::fail($sformatf("lsm_resync_timeout: interrupt %0d cycles into resync", cycle - entered));
+      // Wait for A to finish training and enter resync
+      start = cycle;
+      while (resync_stays[TileA][port] == stays_before) begin
+        if (cycle - start > 40000) lmg_tb_log::fail("lsm_resync_timeout: A never entered resync after the retrain");
+        wait_cycles(1);
       end
-      if (cycle - entered > longint'(period) + 2000) begin
-        lmg_tb_log::fail($sformatf("lsm_resync_timeout: A still in resync %0d cycles after entering it", cycle - entered));
+      entered = resync_entered[TileA][port];
+      lsm_errors(TileA, port, errors_before);
+      reg_read(TileA, port_reg(port, RegStatus), value);
+      if (value[2:0] != 3'(LinkResync) || resync_left[TileA][port] > entered) begin
+        lmg_tb_log::fail($sformatf("lsm_resync_timeout: A STATUS %08h after entering resync, expected resync", value));
       end
-      if (cycle - last_read >= 1000 && cycle - entered < longint'(period) - 300) begin
-        reg_read(TileA, port_reg(port, RegStatus), value);
-        if (resync_left[TileA][port] <= entered && value[2:0] != 3'(LinkResync)) begin
-          lmg_tb_log::fail($sformatf("lsm_resync_timeout: A STATUS %08h during resync", value));
+      lmg_tb_log::info($sformatf("lsm_resync_timeout: A in resync from cycle %0d, STATUS %08h", entered, value));
+
+      // Stay in resync for the period, with STATUS showing it and the interrupt low
+      status_reads = 0;
+      last_read = cycle;
+      while (resync_left[TileA][port] <= entered) begin
+        if (cycle - entered < longint'(period) - 4 && irq[TileA] === 1'b1) begin
+          lmg_tb_log::fail($sformatf("lsm_resync_timeout: interrupt %0d cycles into resync", cycle - entered));
         end
-        status_reads++;
-        last_read = cycle;
+        if (cycle - entered > longint'(period) + 2000) begin
+          lmg_tb_log::fail($sformatf("lsm_resync_timeout: A still in resync %0d cycles after entering it", cycle - entered));
+        end
+        if (cycle - last_read >= 1000 && cycle - entered < longint'(period) - 300) begin
+          reg_read(TileA, port_reg(port, RegStatus), value);
+          if (resync_left[TileA][port] <= entered && value[2:0] != 3'(LinkResync)) begin
+            lmg_tb_log::fail($sformatf("lsm_resync_timeout: A STATUS %08h during resync", value));
+          end
+          status_reads++;
+          last_read = cycle;
+        end
+        wait_cycles(1);
       end
-      wait_cycles(1);
-    end
 
-    // Hold A in retrain without a peer while its state is read
-    chan[TileB][port].silent = 1'b1;
-    stay = resync_left[TileA][port] - entered;
-    lmg_tb_log::info($sformatf("lsm_resync_timeout: A left resync for state %0d after %0d cycles, STATUS read %0d times during the stay",
-                               resync_next[TileA][port], stay, status_reads));
-    if (resync_next[TileA][port] != 3'(LinkRetrain)) lmg_tb_log::fail("lsm_resync_timeout: A did not leave resync for retrain");
-    if (stay < longint'(period) - 1 || stay > longint'(period) + 2) begin
-      lmg_tb_log::fail($sformatf("lsm_resync_timeout: resync ended after %0d cycles, TRAINING is %0d", stay, period));
-    end
-    lsm_errors(TileA, port, errors_after);
-    if (errors_after == errors_before || chan[TileB][port].blocked_words == blocked_before) begin
-      lmg_tb_log::fail("lsm_resync_timeout: no destroyed flit reached A during resync");
-    end
+      // Hold A in retrain without a peer while its state is read
+      chan[TileB][port].silent = 1'b1;
+      stay = resync_left[TileA][port] - entered;
+      lmg_tb_log::info($sformatf("lsm_resync_timeout: A left resync for state %0d after %0d cycles, STATUS read %0d times during the stay",
+                                 resync_next[TileA][port], stay, status_reads));
+      if (resync_next[TileA][port] != 3'(LinkRetrain)) lmg_tb_log::fail("lsm_resync_timeout: A did not leave resync for retrain");
+      if (stay < longint'(period) - 1 || stay > longint'(period) + 2) begin
+        lmg_tb_log::fail($sformatf("lsm_resync_timeout: resync ended after %0d cycles, TRAINING is %0d", stay, period));
+      end
+      lsm_errors(TileA, port, errors_after);
+      if (errors_after == errors_before || chan[TileB][port].blocked_words == blocked_before) begin
+        lmg_tb_log::fail("lsm_resync_timeout: no destroyed flit reached A during resync");
+      end
 
-    // Time-out seen the way software finds it
-    start = cycle;
-    while (irq[TileA] !== 1'b1) begin
-      if (cycle - start > 100) lmg_tb_log::fail("lsm_resync_timeout: no interrupt from the time-out");
-      wait_cycles(1);
-    end
-    reg_read(TileA, RegIrqSummary, value);
-    if (value[5:0] != 6'(1 << port)) lmg_tb_log::fail($sformatf("lsm_resync_timeout: IRQ_SUMMARY %08h, expected port %0d only", value, port));
-    reg_read(TileA, port_reg(port, RegIrqStatus), value);
-    if (!value[CntTrainingTimeout]) lmg_tb_log::fail($sformatf("lsm_resync_timeout: IRQ_STATUS %08h lacks the time-out", value));
-    read_counter(TileA, port, CntTrainingTimeout, value);
-    if (value != timeout_base[TileA][port] + 1) begin
-      lmg_tb_log::fail($sformatf("lsm_resync_timeout: training_timeout %0d, expected %0d", value, timeout_base[TileA][port] + 1));
-    end
-    reg_read(TileA, port_reg(port, RegStatus), value);
-    if (value[2:0] != 3'(LinkRetrain) || !value[4]) begin
-      lmg_tb_log::fail($sformatf("lsm_resync_timeout: A STATUS %08h, expected retrain with training failed", value));
-    end
-    reg_write(TileA, port_reg(port, RegIrqStatus), IrqTrainingTimeout);
-    start = cycle;
-    while (irq[TileA] !== 1'b0) begin
-      if (cycle - start > 100) lmg_tb_log::fail("lsm_resync_timeout: interrupt still high after IRQ_STATUS was cleared");
-      wait_cycles(1);
-    end
-    lmg_tb_log::info($sformatf("lsm_resync_timeout: time-out reported, STATUS %08h held for %0d cycles", value,
-                               cycle - resync_left[TileA][port]));
+      // Time-out seen the way software finds it
+      start = cycle;
+      while (irq[TileA] !== 1'b1) begin
+        if (cycle - start > 100) lmg_tb_log::fail("lsm_resync_timeout: no interrupt from the time-out");
+        wait_cycles(1);
+      end
+      reg_read(TileA, RegIrqSummary, value);
+      if (value[5:0] != 6'(1 << port)) lmg_tb_log::fail($sformatf("lsm_resync_timeout: IRQ_SUMMARY %08h, expected port %0d only", value, port));
+      reg_read(TileA, port_reg(port, RegIrqStatus), value);
+      if (!value[CntTrainingTimeout]) lmg_tb_log::fail($sformatf("lsm_resync_timeout: IRQ_STATUS %08h lacks the time-out", value));
+      read_counter(TileA, port, CntTrainingTimeout, value);
+      if (value != timeout_base[TileA][port] + 1) begin
+        lmg_tb_log::fail($sformatf("lsm_resync_timeout: training_timeout %0d, expected %0d", value, timeout_base[TileA][port] + 1));
+      end
+      reg_read(TileA, port_reg(port, RegStatus), value);
+      if (value[2:0] != 3'(LinkRetrain) || !value[4]) begin
+        lmg_tb_log::fail($sformatf("lsm_resync_timeout: A STATUS %08h, expected retrain with training failed", value));
+      end
+      reg_write(TileA, port_reg(port, RegIrqStatus), IrqTrainingTimeout);
+      start = cycle;
+      while (irq[TileA] !== 1'b0) begin
+        if (cycle - start > 100) lmg_tb_log::fail("lsm_resync_timeout: interrupt still high after IRQ_STATUS was cleared");
+        wait_cycles(1);
+      end
+      lmg_tb_log::info($sformatf("lsm_resync_timeout: time-out reported, STATUS %08h held for %0d cycles", value,
+                                 cycle - resync_left[TileA][port]));
 
-    // Let the flits through again; A must come back through resync to active
-    chan[TileB][port].silent = 1'b0;
-    chan[TileB][port].block_flits = 1'b0;
-    wait_links('1, 40000);
-    reg_read(TileA, port_reg(port, RegStatus), value);
-    if (value[4]) lmg_tb_log::fail($sformatf("lsm_resync_timeout: STATUS %08h still shows training failed", value));
-    if (resync_stays[TileA][port] != stays_before + 2 || resync_next[TileA][port] != 3'(LinkActive)) begin
-      lmg_tb_log::fail($sformatf("lsm_resync_timeout: %0d resync stays of A, the last ended in state %0d",
-                                 resync_stays[TileA][port] - stays_before, resync_next[TileA][port]));
+      // Let the flits through again; A must come back through resync to active
+      chan[TileB][port].silent = 1'b0;
+      chan[TileB][port].block_flits = 1'b0;
+      wait_links('1, 40000);
+      reg_read(TileA, port_reg(port, RegStatus), value);
+      if (value[4]) lmg_tb_log::fail($sformatf("lsm_resync_timeout: STATUS %08h still shows training failed", value));
+      if (resync_stays[TileA][port] != stays_before + 2 || resync_next[TileA][port] != 3'(LinkActive)) begin
+        lmg_tb_log::fail($sformatf("lsm_resync_timeout: %0d resync stays of A, the last ended in state %0d",
+                                   resync_stays[TileA][port] - stays_before, resync_next[TileA][port]));
+      end
+      lsm_want(port, 2, 2, want);
+      lsm_expect_delta("lsm_resync_timeout", CntRetrain, retrain_base, want);
+      lsm_want(port, 1, 0, want);
+      lsm_expect_delta("lsm_resync_timeout", CntTrainingTimeout, timeout_base, want);
+      lsm_want(port, 0, 0, want);
+      lsm_expect_delta("lsm_resync_timeout", CntLostMessage, lost_base, want);
+      wait_drain(200000);
     end
-    lsm_want(port, 2, 2, want);
-    lsm_expect_delta("lsm_resync_timeout", CntRetrain, retrain_base, want);
-    lsm_want(port, 1, 0, want);
-    lsm_expect_delta("lsm_resync_timeout", CntTrainingTimeout, timeout_base, want);
-    lsm_want(port, 0, 0, want);
-    lsm_expect_delta("lsm_resync_timeout", CntLostMessage, lost_base, want);
-    wait_drain(200000);
     finish_test();
   endtask
