@@ -273,7 +273,7 @@
     lsm_wait_retrain("lsm_heartbeat", TileB, 2, base[TileB][2], 3 * int'(period));
     wait_links('1, 40000);
     lmg_tb_log::info($sformatf("lsm_heartbeat: %0d flits cut", chan[TileA][2].flits_cut - cut_before));
-    if (chan[TileA][2].flits_cut - cut_before < longint'(period) / 2 - 1) lmg_tb_log::fail("lsm_heartbeat: retrain base the heartbeat period");
+    if (chan[TileA][2].flits_cut - cut_before < longint'(period) / 2 - 1) lmg_tb_log::fail("lsm_heartbeat: retrain before the heartbeat period");
     lsm_want(2, 1, 1, want);
     lsm_expect_delta("lsm_heartbeat above the period", CntRetrain, base, want);
     wait_drain(200000);
@@ -305,19 +305,19 @@
     lsm_wait_retrain("lsm_replay_limit", TileA, 3, base[TileA][3], 20000);
     wait_links('1, 40000);
     lmg_tb_log::info($sformatf("lsm_replay_limit: %0d flits cut until the retrain ended the cut", chan[TileB][3].flits_cut - cut_before));
-    if (chan[TileB][3].flits_cut - cut_before >= 8000) lmg_tb_log::fail("lsm_replay_limit: the cut ran out base the retrain");
+    if (chan[TileB][3].flits_cut - cut_before >= 8000) lmg_tb_log::fail("lsm_replay_limit: the cut ran out before the retrain");
     lsm_want(3, 1, 1, want);
     lsm_expect_delta("lsm_replay_limit", CntRetrain, base, want);
     lsm_snapshot(CntTimerExpiry, expiries_after);
     lmg_tb_log::info($sformatf("lsm_replay_limit: %0d timer expiries on A port 3 before the retrain",
                                expiries_after[TileA][3] - expiries_before[TileA][3]));
-    if (expiries_after[TileA][3] - expiries_before[TileA][3] < limit) lmg_tb_log::fail("lsm_replay_limit: retrain base the expiry limit");
+    if (expiries_after[TileA][3] - expiries_before[TileA][3] < limit) lmg_tb_log::fail("lsm_replay_limit: retrain before the expiry limit");
     wait_drain(200000);
     finish_test();
   endtask
 
   // Software retrain on A port 1 retrains both ends. B port 2 restarts training (disable,
-  // enable), so A port 2 retrains on the peer's TS1 long base its heartbeat.
+  // enable), so A port 2 retrains on the peer's TS1 long before its heartbeat.
   task automatic test_lsm_sw_peer();
     lsm_counts_t base;
     int want[NumTiles][NumPorts];
