@@ -444,7 +444,7 @@ Test                           Stimulus, precondition and check                 
                                bit-identical to the reference model
 ``corner_residue_last``        One slot per port. ``INJECT`` armed before the   Corner case:
                                last operand of a context is sent, and two       residue error
-                               contributions beyond rank 1's credit sent        on the last
+                               contributions beyond rank 1's credit ending      on the last
                                within 28 cycles of it. One residue error, the   staged operands
                                result exact and not poisoned, both extra
                                contributions discarded because the slot is
