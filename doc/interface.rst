@@ -391,7 +391,7 @@ Resync and active
      - 0
 
 In resync the port sends flits (null flits with the resync flag, as the other units produce them)
-until it receives a CRC-good flit (a CRC-good flit). It then pulses a rewind for one cycle,
+until it receives a CRC-good flit. It then pulses a rewind for one cycle,
 in the first active cycle, and goes active. The reorder buffer and all sequence state are kept
 through a retrain. ``STATUS`` bits 5 and 6 are taken from the confirmed
 peer flags when training completes and hold until the next completion, so a change of
@@ -458,15 +458,15 @@ the first retrain cycle.
    * - Replay
      - the replay timer expired ``REPLAY`` bits 23:16 times without ACK progress
    * - Heartbeat
-     - No a CRC-good flit for ``HEARTBEAT`` cycles since the last one or since entering
+     - No CRC-good flit for ``HEARTBEAT`` cycles since the last one or since entering
        resync (0 disables)
    * - Loss of flit lock
      - ``LOCK_LOSS`` consecutive flits with a CRC error or an uncorrectable codeword and no
-       a CRC-good flit between them (0 disables)
+       CRC-good flit between them (0 disables)
    * - Error rate
      - More than the ``ERROR_WINDOW`` threshold flits with a CRC error or an uncorrectable codeword within a
-       window of 2^k (``ERROR_WINDOW`` bits 4:0) received flits. A received flit is one pulse of
-       a CRC-good flit, a CRC error or an uncorrectable codeword. Windows restart when full and on
+       window of 2^k (``ERROR_WINDOW`` bits 4:0) received flits. A received flit is a CRC-good flit, a
+       CRC error or an uncorrectable codeword. Windows restart when full and on
        every entry to resync.
    * - Peer retrain
      - The peer's TS1 words are confirmed
