@@ -847,6 +847,12 @@ from a start pattern to an end pattern, and a reason. They are applied to line a
 points when the report is made, so they follow the code when lines move and need no rebuild.
 An exclusion that matches nothing fails ``coverage_exclusions``.
 
+A covergroup bin that cannot be reached in some builds is excluded by a line that begins with
+``cover`` and the names of those builds, followed by the full name of the bin (for example
+``cg_go_back_n.cp_cause.ninth_nak``) and the reason. The bin then leaves the cover count of
+those builds only. ``coverage_exclusions`` fails when the bin is missing from the data of a
+build that it names, or when a test hit it there. No bin is excluded at present.
+
 ==================== =================================== ====================================
 Files                Lines                               Reason
 ==================== =================================== ====================================

@@ -68,6 +68,7 @@ def classify(fields):
 
 def read_exclusions():
     excluded = defaultdict(set)
+    bins = defaultdict(dict)
     problems = []
     with open(EXCLUSION_FILE, encoding="utf-8") as table:
         for number, text in enumerate(table, 1):
@@ -77,6 +78,17 @@ def read_exclusions():
             if len(parts) != 3 or not all(parts):
                 problems.append(f"{EXCLUSION_FILE}:{number}: needs file | pattern | reason")
                 continue
+
+            # Cover bins name their builds, because a bin can be reachable in one build only
+            if parts[0].startswith("cover "):
+                builds = parts[0].split()[1:]
+                unknown = [b for b in builds if not os.path.isfile(f"rtl/lmg_{b}.f")]
+                if not builds or unknown:
+                    problems.append(f"{EXCLUSION_FILE}:{number}: unknown builds {' '.join(unknown)}")
+                for build in builds:
+                    bins[build][parts[1]] = number
+                continue
+
             paths, pattern, _ = parts
             start, _, end = pattern.partition(" ... ")
             matched = False
@@ -88,7 +100,7 @@ def read_exclusions():
                 excluded[rel(path)] |= found
             if not matched:
                 problems.append(f"{EXCLUSION_FILE}:{number}: {pattern} matches nothing in {paths}")
-    return excluded, problems
+    return excluded, bins, problems
 
 
 # Line numbers that match a pattern, or that lie in a range from a start to an end pattern
@@ -112,7 +124,7 @@ def build_files(build):
                 if line.strip() and not line.startswith(("+", "-", "//"))}
 
 
-def measure(build, names, logs, out, known, known_tests, excluded):
+def measure(build, names, logs, out, known, known_tests, excluded, bins, problems):
     top = [n for n in names if n.startswith(f"top_{build}_")]
     units = [n for n in names if n.startswith("unit_")]
     missing = [n for n in top + units if not os.path.isfile(f"{logs}/{n}.dat")]
@@ -183,8 +195,19 @@ def measure(build, names, logs, out, known, known_tests, excluded):
     for path, (line, branch) in sorted(missed.items(), key=lambda item: -sum(item[1]))[:10]:
         print(f"coverage:   {path:36s} {line:5d} {branch:5d}")
 
-    # Every cover point and covergroup bin must be hit
+    # Excluded bins leave the count, and each must exist in the build and never be hit
     cover = points["cover"]
+    for name, number in sorted(bins[build].items()):
+        keys = [key for key in cover if len(key) > 4 and key[4] == name]
+        if not keys:
+            problems.append(f"{EXCLUSION_FILE}:{number}: bin {name} not found in the {build} build")
+        for key in keys:
+            if cover.pop(key):
+                problems.append(f"{EXCLUSION_FILE}:{number}: excluded bin {name} was hit in the {build} build")
+            else:
+                print(f"coverage:   excluded: {key[0]}:{key[1]} {name}")
+
+    # Every other cover point and covergroup bin must be hit
     never = sorted(key for key, was_hit in cover.items() if not was_hit)
     print(f"coverage: {build} cover points: {len(cover) - len(never)} of {len(cover)} hit")
     for key in never:
@@ -207,14 +230,13 @@ def main():
         listed = [line.split()[0] for line in table if line.strip() and not line.startswith("#")]
     known = {name for name in listed if name.startswith("coverage_")}
 
-    # Exclusions must each match a whole range of their file
-    excluded, problems = read_exclusions()
+    # Exclusions must each match a whole range of their file or a bin of their build
+    excluded, bins, problems = read_exclusions()
+    for build in builds:
+        measure(build, names, logs, out, known, set(listed), excluded, bins, problems)
     for problem in problems:
         print("coverage: " + problem)
     check("coverage_exclusions", not problems, f"{len(problems)} bad exclusions", set())
-
-    for build in builds:
-        measure(build, names, logs, out, known, set(listed), excluded)
 
     print("\n".join(results))
     sys.exit(1 if any(line.startswith("FAIL") for line in results) else 0)
