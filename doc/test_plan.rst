@@ -434,6 +434,24 @@ Test                           Stimulus, precondition and check                 
                                retrain of B port 0. The hole is resent after    half full
                                the retrain, nothing is lost or duplicated, no
                                ``lost_message`` or ``out_of_window``
+``corner_gbn_queue_full``      A data flit of A port 0 and its only NAK         Corner case:
+                               destroyed, then the next eight flits and their   timer expiry
+                               first replays. The eight NAKs fill A's NAK       with the NAK
+                               queue while the hole at the ACK point is not     queue full
+                               queued, so the timer expiry starts go-back-N.
+                               The log shows each loss, the probe of A's
+                               replay unit one go-back-N start, by the timer
+                               with the queue full. One timer expiry and one
+                               go-back-N counted, eight NAKs received, no
+                               retrain, exact delivery
+``corner_nak_third_replay``    Every flit from A port 0 cut until the timer     Corner case:
+                               has resent the hole at the ACK point three       NAK of a flit
+                               times, and the cut ended before the fourth       replayed three
+                               expiry. The one NAK of the hole then reaches A   times
+                               and starts go-back-N. Five copies of the hole,
+                               the probe shows one go-back-N start, by the
+                               NAK. Three timer expiries and one go-back-N
+                               counted, no retrain, exact delivery
 ``corner_rank0_held``          Four contexts with rank 0 on port 0 and four     Corner case:
                                on ports 1 to 3. A rank 0 flit and its first     rank 0 held by
                                three replays destroyed, so go-back-N resends    three replays
@@ -626,6 +644,8 @@ Replay lost again across the wrap, NAK outstanding   ``corner_wrap_replay``
 Every ACK lost for longer than the replay timer      ``corner_lost_ack``
 The only NAK of a hole lost, timer expiry            ``corner_lost_nak``
 Retrain with 128 or more flits held behind a hole    ``corner_retrain_half_full``
+Timer expiry with eight NAKs queued, go-back-N       ``corner_gbn_queue_full``
+NAK of a flit replayed three times, go-back-N        ``corner_nak_third_replay``
 Rank 0 flit lost four times, go-back-N               ``corner_rank0_held``
 Residue error on a last beat, then twice on one beat ``corner_residue_last``
 ==================================================== ==============================================

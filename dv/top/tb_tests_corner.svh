@@ -223,6 +223,157 @@
     finish_test();
   endtask
 
+  // The replay timer expires with eight NAKed sequences queued and the flit at the ACK point not queued
+  task automatic test_corner_gbn_queue_full();
+    int holes;
+    int base;
+    int from_a;
+    int from_b;
+    int naks_lost;
+    int naks_kept;
+    longint start;
+    lmg_flit_rec_t copies[$];
+    holes = 8;
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    chan[TileA][0].log_enable = 1'b1;
+    chan[TileB][0].log_enable = 1'b1;
+    configure_traffic(TileA, 0, 1 << 30, 4'hF, 16, 32);
+    src[TileA][0].gen_depth = 4;
+    wait_cycles(1000);
+    corner_expect_counter(TileA, 0, CntTimerExpiry, "==", 0);
+    corner_expect_counter(TileA, 0, CntGoBackN, "==", 0);
+
+    // Lose the first flit and its NAK, then the next eight flits and their first replays
+    from_a = chan[TileA][0].log.size();
+    from_b = chan[TileB][0].log.size();
+    base = (chan[TileA][0].newest_seq + 24) & 1023;
+    chan[TileA][0].kill_copies(base, 1, 1);
+    for (int k = 1; k <= holes; k++) chan[TileA][0].kill_copies((base + k) & 1023, 1, 2);
+    chan[TileB][0].kill_acks(AckNak, 1);
+    lmg_tb_log::info($sformatf("corner_gbn_queue_full: at sequence %0d, destroying copy 1 of %0d, copies 1 and 2 of %0d to %0d and the next NAK from B",
+                               chan[TileA][0].newest_seq, base, (base + 1) & 1023, (base + holes) & 1023));
+
+    // Wait for go-back-N to resend the first flit
+    start = cycle;
+    while (chan[TileA][0].copies(base) < 2) begin
+      if (cycle - start > 4000) lmg_tb_log::fail($sformatf("corner_gbn_queue_full: %0d copies of %0d after 4000 cycles", chan[TileA][0].copies(base), base));
+      wait_cycles(16);
+    end
+    wait_cycles(500);
+    src[TileA][0].gen_remaining = 0;
+    wait_drain(100000);
+
+    // One NAK lost, that of the first hole, and the other eight delivered
+    naks_lost = 0;
+    naks_kept = 0;
+    for (int i = from_b; i < chan[TileB][0].log.size(); i++) begin
+      lmg_flit_rec_t rec;
+      rec = chan[TileB][0].log[i];
+      if (rec.destroyed && (rec.header.ack_type != AckNak || int'(rec.header.ack_seq) != base)) begin
+        lmg_tb_log::fail("corner_gbn_queue_full: a destroyed flit from B carried no NAK of the first hole");
+      end
+      if (rec.header.ack_type == AckNak) begin
+        if (rec.destroyed) naks_lost++;
+        else naks_kept++;
+      end
+    end
+    lmg_tb_log::info($sformatf("corner_gbn_queue_full: %0d NAKs from B lost, %0d delivered", naks_lost, naks_kept));
+    if (naks_lost != 1 || naks_kept != holes) lmg_tb_log::fail($sformatf("corner_gbn_queue_full: expected one NAK lost and %0d delivered", holes));
+
+    // The first hole sent twice, each other hole three times with the first two lost
+    corner_copies(TileA, 0, from_a, base, copies);
+    foreach (copies[i]) begin
+      lmg_tb_log::info($sformatf("corner_gbn_queue_full: copy %0d of %0d on A's lanes at cycle %0d%s", i + 1, base,
+                                 copies[i].first_cycle, copies[i].destroyed ? ", destroyed" : ""));
+    end
+    if (copies.size() != 2 || !copies[0].destroyed || copies[1].destroyed) lmg_tb_log::fail($sformatf("corner_gbn_queue_full: %0d copies of %0d, expected one lost and one delivered", copies.size(), base));
+    for (int k = 1; k <= holes; k++) begin
+      int seq;
+      seq = (base + k) & 1023;
+      corner_copies(TileA, 0, from_a, seq, copies);
+      if (copies.size() != 3 || !copies[0].destroyed || !copies[1].destroyed || copies[2].destroyed) begin
+        lmg_tb_log::fail($sformatf("corner_gbn_queue_full: %0d copies of %0d, expected two lost and one delivered", copies.size(), seq));
+      end
+    end
+
+    // Go-back-N started once, by the timer with the NAK queue full
+    lmg_tb_log::info($sformatf("corner_gbn_queue_full: go-back-N starts on A port 0: %0d by the timer with the queue full (%0d used, full %0b), %0d by another cause",
+                               probe_gbn_timer_full[0], probe_gbn_queue_used[0], probe_gbn_queue_full[0],
+                               probe_gbn_nak_third[0] + probe_gbn_other[0]));
+    if (probe_gbn_timer_full[0] != 1 || probe_gbn_nak_third[0] + probe_gbn_other[0] != 0) begin
+      lmg_tb_log::fail("corner_gbn_queue_full: go-back-N was not started once, by the timer");
+    end
+    if (probe_gbn_queue_full[0] !== 1'b1 || probe_gbn_queue_used[0] != holes) lmg_tb_log::fail("corner_gbn_queue_full: the NAK queue was not full at the timer expiry");
+    corner_expect_counter(TileA, 0, CntGoBackN, "==", 1);
+    corner_expect_counter(TileA, 0, CntTimerExpiry, "==", 1);
+    corner_expect_counter(TileA, 0, CntNakReceived, "==", holes);
+    corner_expect_counter(TileB, 0, CntNakSent, "==", holes + 1);
+    corner_no_retrain();
+    print_counters(TileA, 0);
+    finish_test();
+  endtask
+
+  // The one NAK of a hole reaches the sender after the timer has replayed the hole three times
+  task automatic test_corner_nak_third_replay();
+    int seq;
+    int from_a;
+    longint start;
+    longint cut_before;
+    lmg_flit_rec_t copies[$];
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    chan[TileA][0].log_enable = 1'b1;
+    configure_traffic(TileA, 0, 1 << 30, 4'hF, 16, 32);
+    src[TileA][0].gen_depth = 4;
+    wait_cycles(1000);
+    corner_expect_counter(TileA, 0, CntTimerExpiry, "==", 0);
+
+    // Cut every flit from A, counting the copies of the first sequence cut without destroying any
+    from_a = chan[TileA][0].log.size();
+    seq = (chan[TileA][0].newest_seq + 1) & 1023;
+    chan[TileA][0].kill_copies(seq, 1, 0);
+    cut_before = chan[TileA][0].flits_cut;
+    chan[TileA][0].cut_flits = 1 << 30;
+    lmg_tb_log::info($sformatf("corner_nak_third_replay: cutting A->B port 0 from sequence %0d", seq));
+
+    // End the cut once the timer has resent the hole three times, before its fourth expiry
+    start = cycle;
+    while (chan[TileA][0].copies(seq) < 4) begin
+      if (cycle - start > 3000) lmg_tb_log::fail($sformatf("corner_nak_third_replay: %0d copies of %0d after 3000 cycles", chan[TileA][0].copies(seq), seq));
+      wait_cycles(1);
+    end
+    chan[TileA][0].cut_flits = 0;
+    lmg_tb_log::info($sformatf("corner_nak_third_replay: cut ended after %0d flits and %0d cycles", chan[TileA][0].flits_cut - cut_before,
+                               cycle - start));
+    start = cycle;
+    while (chan[TileA][0].copies(seq) < 5) begin
+      if (cycle - start > 3000) lmg_tb_log::fail($sformatf("corner_nak_third_replay: hole %0d not resent after the cut", seq));
+      wait_cycles(16);
+    end
+    wait_cycles(500);
+    src[TileA][0].gen_remaining = 0;
+    wait_drain(100000);
+
+    // Four copies cut, the fifth sent by go-back-N on the NAK
+    corner_copies(TileA, 0, from_a, seq, copies);
+    foreach (copies[i]) begin
+      lmg_tb_log::info($sformatf("corner_nak_third_replay: copy %0d of %0d on A's lanes at cycle %0d", i + 1, seq, copies[i].first_cycle));
+    end
+    lmg_tb_log::info($sformatf("corner_nak_third_replay: go-back-N starts on A port 0: %0d by a NAK after three replays, %0d by the timer with the queue full, %0d by another cause",
+                               probe_gbn_nak_third[0], probe_gbn_timer_full[0], probe_gbn_other[0]));
+    if (copies.size() != 5) lmg_tb_log::fail($sformatf("corner_nak_third_replay: %0d copies of %0d, expected five", copies.size(), seq));
+    if (probe_gbn_nak_third[0] != 1 || probe_gbn_timer_full[0] + probe_gbn_other[0] != 0) begin
+      lmg_tb_log::fail("corner_nak_third_replay: go-back-N was not started once, by a NAK after three replays");
+    end
+    corner_expect_counter(TileA, 0, CntGoBackN, "==", 1);
+    corner_expect_counter(TileA, 0, CntTimerExpiry, "==", 3);
+    corner_expect_counter(TileA, 0, CntNakReceived, ">=", 1);
+    corner_no_retrain();
+    print_counters(TileA, 0);
+    finish_test();
+  endtask
+
   // Retrain while the flit at release keeps being lost and the reorder buffer holds 128 or more
   task automatic test_corner_retrain_half_full();
     int from_a;

@@ -310,6 +310,35 @@ module tb_top;
   end
   /* verilator lint_on BLKSEQ */
 
+  // Go-back-N starts of every port of tile A, decoded as the go-back-N covergroup decodes them
+  longint probe_gbn_timer_full[NumPorts];
+  longint probe_gbn_nak_third[NumPorts];
+  longint probe_gbn_other[NumPorts];
+  int probe_gbn_queue_used[NumPorts];
+  logic [NumPorts-1:0] probe_gbn_queue_full;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_gbn_probe
+    initial begin
+      probe_gbn_timer_full[p] = 0;
+      probe_gbn_nak_third[p] = 0;
+      probe_gbn_other[p] = 0;
+    end
+
+    always @(posedge clk) begin
+      if (u_tile_a.g_port[p].u_port.u_replay.gbn_start) begin
+        if (!u_tile_a.g_port[p].u_port.u_replay.op_exhausted && !u_tile_a.g_port[p].u_port.u_replay.nak_op) begin
+          probe_gbn_timer_full[p]++;
+          probe_gbn_queue_used[p] <= int'(u_tile_a.g_port[p].u_port.u_replay.queue_used);
+          probe_gbn_queue_full[p] <= u_tile_a.g_port[p].u_port.u_replay.queue_full;
+        end else if (u_tile_a.g_port[p].u_port.u_replay.op_exhausted && u_tile_a.g_port[p].u_port.u_replay.nak_op) begin
+          probe_gbn_nak_third[p]++;
+        end else begin
+          probe_gbn_other[p]++;
+        end
+      end
+    end
+  end
+
   // Goodput probes of every port: tile A sends, tile B receives
   logic [NumPorts-1:0] probe_hole_wait;
   logic [NumPorts-1:0] probe_backlog;
@@ -2452,6 +2481,8 @@ module tb_top;
   `LMG_TEST_PROCESS("corner_lost_ack", test_corner_lost_ack())
   `LMG_TEST_PROCESS("corner_lost_nak", test_corner_lost_nak())
   `LMG_TEST_PROCESS("corner_retrain_half_full", test_corner_retrain_half_full())
+  `LMG_TEST_PROCESS("corner_gbn_queue_full", test_corner_gbn_queue_full())
+  `LMG_TEST_PROCESS("corner_nak_third_replay", test_corner_nak_third_replay())
   `LMG_TEST_PROCESS("corner_rank0_held", test_corner_rank0_held())
   `LMG_TEST_PROCESS("corner_residue_last", test_corner_residue_last())
   `LMG_TEST_PROCESS("random_regress", test_random_regress(int'(seed)))

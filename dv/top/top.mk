@@ -41,8 +41,9 @@ TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles laten
   retrain_mid_traffic retrain_mid_replay retrain_noisy reset_core_mid_traffic \
   reset_core_mid_message reset_credit_hold_a reset_credit_hold_b retrain_credit_hold \
   reset_apb_alone reset_first_access reset_apb_in_core_reset idle_gaps corner_wrap_replay \
-  corner_lost_ack corner_lost_nak corner_retrain_half_full lsm_error_window lsm_lock_loss \
-  lsm_heartbeat lsm_replay_limit lsm_sw_peer lsm_resync_timeout
+  corner_lost_ack corner_lost_nak corner_retrain_half_full corner_gbn_queue_full \
+  corner_nak_third_replay lsm_error_window lsm_lock_loss lsm_heartbeat lsm_replay_limit \
+  lsm_sw_peer lsm_resync_timeout
 TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_port_mask \
   red_vc2_mixed red_throughput red_error_seeds red_residue red_bad_checksum corner_rank0_held \
   corner_residue_last lsm_train_timeout
