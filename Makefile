@@ -123,15 +123,18 @@ clean:
 # Physical flow on ASAP7, outside CI
 FLOW_HOME ?= /opt/orfs/flow
 SYN_UNITS ?= lmg_crc lmg_fec lmg_tx_pack lmg_replay lmg_rx_order lmg_red_alu lmg_red_ctx lmg_sec
+# Parts of the units above that also synthesize alone, through the same synth-% rule
+SYN_PARTS ?= lmg_red_lane lmg_sec_aes_pipe lmg_sec_ghash
 PNR_UNITS ?= lmg_crc lmg_replay
 ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/syn
 
-.PHONY: synth synth-units pnr
+.PHONY: synth synth-units synth-parts pnr
 
 # Full-size synthesis and timing
 synth: synth-lmg_tile
 synth-units: $(addprefix synth-,$(SYN_UNITS))
+synth-parts: $(addprefix synth-,$(SYN_PARTS))
 synth-%:
 	$(ORFS) DESIGN_NAME=$* synth
 	$(ORFS) DESIGN_NAME=$* RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run

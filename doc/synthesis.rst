@@ -21,6 +21,8 @@ Command                         Result
                                 timing at both corners
 ``make synth-UNIT``             The same for one unit, for example ``make synth-lmg_fec``
 ``make synth-units``            Every unit of ``SYN_UNITS``, one after another
+``make synth-parts``            Every part of ``SYN_PARTS`` (one reduction lane, one AES
+                                pipeline, one GHASH block), for units too large to run whole
 ``make pnr``                    Every unit of ``PNR_UNITS`` from RTL to a routed layout,
                                 then the sign-off check below
 ``make pnr-UNIT``               The same for one unit
@@ -163,6 +165,8 @@ Unit (make target)              Cells   Macros Area (um2) Setup WC   TNS WC     
 ``lmg_crc`` (checker)           40,223  0      6,189      798.6      0          1,136.4
 ``lmg_phy_adapt``               60,792  0      9,218      979.5      0          1,227.7
 ``lmg_red_out``                 17,617  0      2,730      443.3      0          651.0
+``lmg_red_lane``                7,549   0      941        242.3      0          873.6
+``lmg_rx_order``                634,222 44     192,332    -605.1     -43,494.5  462.8
 =============================== ======= ====== ========== ========== ========== ==========
 
 The decoder and checker were run with ``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"``
@@ -180,10 +184,23 @@ Unit                            Worst setup path at WC
 ``lmg_crc`` (checker)           Input ``in_half`` to ``s1_partial``
 ``lmg_phy_adapt``               Input ``phy_ctl`` to ``u_lock.align_skew``
 ``lmg_red_out``                 Input ``ctx_enable`` to output ``residue_event``
+``lmg_red_lane``                Input ``op`` to ``u_word.high_q1`` of the integer lane
+``lmg_rx_order``                Input ``plain_valid`` through 47 cells to ``u_unpack.out_done``
 =============================== ===============================================================
 
 Every worst path above starts at a port and so carries the 30 % input delay (625 ps). In the
 tile these paths start at a register.
+
+``lmg_red_lane`` is one 32-bit lane of the reduction ALU (an FP32 adder, two BF16 adders and
+the integer lane, all five stages deep). ``lmg_red_alu`` holds 96 of them in three stages, and
+it has not been synthesized whole (see below), so the lane stands for the adder pipelines. The
+result select of ``lmg_red_stage`` and the path from one stage into the next are not covered
+by the lane run.
+
+``lmg_rx_order`` misses at WC by 605.1 ps. The five worst end points are bits of
+``u_unpack.out_done``, all reached from the input ``plain_valid``, and the total negative
+slack shows that many more end points fail. The run took 32 minutes (25 of them in ABC) and peaked at
+3.3 GB.
 
 ``lmg_phy_adapt`` first measured -1,794.4 ps (TNS -91,800.1 ps). The training word check
 formed its CRC-32 with the serial loop of its definition, which synthesized to a chain of
@@ -205,11 +222,20 @@ The following runs were not made or did not finish:
   from outside the flow at 7.1 GB. It was still in the optimization loop after memory mapping
   (more than 100 passes), where the S-box tables are turned into logic.
 - ``lmg_red_alu`` was ended by a signal from outside the flow in technology mapping, at a
-  12.4 GB peak.
+  12.4 GB peak. It has not been run again. ``lmg_red_lane`` above was measured instead, and
+  ``lmg_red_stage`` (32 lanes and the result select) has not been run.
 - ``lmg_red_ctx`` (with its table, gate, registers and staging RAMs as modules) spent more than
-  35 minutes in ABC mapping of ``lmg_red_ctx_table`` and had no result when work stopped.
-- ``lmg_rx_order`` was not started. Its worst path, and that of ``lmg_sec``, is therefore not
-  known.
+  35 minutes in ABC mapping of ``lmg_red_ctx_table`` and had no result when work stopped. It
+  has not been run flat since, because the runs above used the time that the machine was free
+  for synthesis. The context table, the 256-to-1 reads of the gate and the check of each
+  arriving contribution against its context therefore have no figure.
+- ``lmg_red_gate`` run alone (``make synth-lmg_red_gate``) finished synthesis with 106,181
+  cells and 10,252 um2 (the Yosys cell report), but its timing did not finish, so it has no
+  slack. Run alone, the gate takes the 256-context tables as 33,041 input port bits, and the
+  timer in the flow keeps a separate path tag for the input delay of each port. It spent 11
+  minutes seeding the arrivals of those ports, most of it comparing tags, and was stopped. In
+  the tile the tables are registers, so the gate is timed inside ``lmg_red_ctx``, whose report
+  lists it as a unit.
 - ``make pnr`` has not completed for any unit. One layout of ``lmg_crc`` ran through
   clock tree synthesis and was stopped in global routing, so there is no routed result, DRC
   count or post-route slack. After clock tree synthesis it had 37,489 instances (3,202 of
