@@ -49,9 +49,12 @@ Features not built yet
   9.3 GB after 49 minutes, so the tile has no slack, area or macro figure. Of the units,
   ``lmg_tx_pack``, ``lmg_replay``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker,
   ``lmg_phy_adapt`` and ``lmg_red_out`` meet setup at both corners after synthesis (``make
-  synth-UNIT``). ``lmg_sec``, ``lmg_red_alu`` and ``lmg_red_ctx`` did not finish synthesis and
-  ``lmg_rx_order`` was not run, so their timing is not known. ``make pnr`` has not reached a
-  routed layout.
+  synth-UNIT``), and so do the parts ``lmg_red_lane`` and ``lmg_sec_aes_pipe``.
+  ``lmg_rx_order`` misses setup at the slow corner by 605.1 ps (TNS -43,494.5 ps, ``make
+  synth-lmg_rx_order``), on paths from the input ``plain_valid`` to ``u_unpack.out_done``.
+  ``lmg_sec``, ``lmg_red_alu`` and ``lmg_red_ctx`` did not finish synthesis, and the timing of
+  ``lmg_red_gate`` run alone did not finish, so their timing is not known. ``make pnr`` has not
+  reached a routed layout.
 * Gate-level simulation of the synthesized netlist in Icarus is not set up.
 
 Weaknesses found by reasoning or probes

@@ -167,6 +167,7 @@ Unit (make target)              Cells   Macros Area (um2) Setup WC   TNS WC     
 ``lmg_red_out``                 17,617  0      2,730      443.3      0          651.0
 ``lmg_red_lane``                7,549   0      941        242.3      0          873.6
 ``lmg_rx_order``                634,222 44     192,332    -605.1     -43,494.5  462.8
+``lmg_sec_aes_pipe``            140,753 0      15,108     330.8      0          915.2
 =============================== ======= ====== ========== ========== ========== ==========
 
 The decoder and checker were run with ``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"``
@@ -186,6 +187,8 @@ Unit                            Worst setup path at WC
 ``lmg_red_out``                 Input ``ctx_enable`` to output ``residue_event``
 ``lmg_red_lane``                Input ``op`` to ``u_word.high_q1`` of the integer lane
 ``lmg_rx_order``                Input ``plain_valid`` through 47 cells to ``u_unpack.out_done``
+``lmg_sec_aes_pipe``            Input ``in_slot`` through the key select, whitening and the
+                                first round to its state register
 =============================== ===============================================================
 
 Every worst path above starts at a port and so carries the 30 % input delay (625 ps). In the
@@ -196,6 +199,10 @@ the integer lane, all five stages deep). ``lmg_red_alu`` holds 96 of them in thr
 it has not been synthesized whole (see below), so the lane stands for the adder pipelines. The
 result select of ``lmg_red_stage`` and the path from one stage into the next are not covered
 by the lane run.
+
+``lmg_sec_aes_pipe`` is one of the eight AES-256 pipelines of a key stream (14 rounds, one per
+stage, 224 S-boxes). Each half of ``lmg_sec`` holds one key stream, so a port holds 16 such
+pipelines. The run took 12 minutes and peaked at 1.0 GB.
 
 ``lmg_rx_order`` misses at WC by 605.1 ps. The five worst end points are bits of
 ``u_unpack.out_done``, all reached from the input ``plain_valid``, and the total negative
@@ -220,7 +227,9 @@ The following runs were not made or did not finish:
   within a minute.
 - ``lmg_sec`` (one port, ``make synth-lmg_sec``) ran 29 minutes and was ended by a signal
   from outside the flow at 7.1 GB. It was still in the optimization loop after memory mapping
-  (more than 100 passes), where the S-box tables are turned into logic.
+  (more than 100 passes), where the S-box tables are turned into logic. It has not been run
+  whole again. Its AES rounds are measured through ``lmg_sec_aes_pipe`` above. The key
+  schedule, the tag compare and the paths between the halves have no figure.
 - ``lmg_red_alu`` was ended by a signal from outside the flow in technology mapping, at a
   12.4 GB peak. It has not been run again. ``lmg_red_lane`` above was measured instead, and
   ``lmg_red_stage`` (32 lanes and the result select) has not been run.
