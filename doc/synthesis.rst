@@ -187,8 +187,8 @@ Unit                            Worst setup path at WC
 ``lmg_red_out``                 Input ``ctx_enable`` to output ``residue_event``
 ``lmg_red_lane``                Input ``op`` to ``u_word.high_q1`` of the integer lane
 ``lmg_rx_order``                Input ``plain_valid`` through 47 cells to ``u_unpack.out_done``
-``lmg_sec_aes_pipe``            Input ``in_slot`` through the key select, whitening and the
-                                first round to its state register
+``lmg_sec_aes_pipe``            Input ``in_slot`` through the key select, whitening, the
+                                first round and the S-boxes of the second round (23 cells)
 =============================== ===============================================================
 
 Every worst path above starts at a port and so carries the 30 % input delay (625 ps). In the
@@ -202,7 +202,11 @@ by the lane run.
 
 ``lmg_sec_aes_pipe`` is one of the eight AES-256 pipelines of a key stream (14 rounds, one per
 stage, 224 S-boxes). Each half of ``lmg_sec`` holds one key stream, so a port holds 16 such
-pipelines. The run took 12 minutes and peaked at 1.0 GB.
+pipelines. Note that synthesis reads each S-box table as a ROM and moves the state register
+in front of it behind the table lookup, so 13 of the 14 stage registers sit after the S-boxes
+of the next round (their names end in ``u_sbox.out_byte``). A stage of the netlist is
+therefore MixColumns and the key of one round followed by the S-boxes of the next. The run
+took 12 minutes and peaked at 1.0 GB.
 
 ``lmg_rx_order`` misses at WC by 605.1 ps. The five worst end points are bits of
 ``u_unpack.out_done``, all reached from the input ``plain_valid``, and the total negative
