@@ -52,9 +52,9 @@ Features not built yet
   synth-UNIT``), and so do the parts ``lmg_red_lane`` and ``lmg_sec_aes_pipe``.
   ``lmg_rx_order`` misses setup at the slow corner by 605.1 ps (TNS -43,494.5 ps, ``make
   synth-lmg_rx_order``), on paths from the input ``plain_valid`` to ``u_unpack.out_done``.
-  ``lmg_sec``, ``lmg_red_alu`` and ``lmg_red_ctx`` did not finish synthesis, and the timing of
-  ``lmg_red_gate`` run alone did not finish, so their timing is not known. ``make pnr`` has not
-  reached a routed layout.
+  ``lmg_sec``, ``lmg_sec_ghash``, ``lmg_red_alu`` and ``lmg_red_ctx`` did not finish
+  synthesis, and the timing of ``lmg_red_gate`` run alone did not finish, so their timing is
+  not known. ``make pnr`` has not reached a routed layout.
 * Gate-level simulation of the synthesized netlist in Icarus is not set up.
 
 Weaknesses found by reasoning or probes

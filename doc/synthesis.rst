@@ -234,6 +234,10 @@ The following runs were not made or did not finish:
   (more than 100 passes), where the S-box tables are turned into logic. It has not been run
   whole again. Its AES rounds are measured through ``lmg_sec_aes_pipe`` above. The key
   schedule, the tag compare and the paths between the halves have no figure.
+- ``lmg_sec_ghash`` (``make synth-lmg_sec_ghash``, the eight GHASH multipliers of one half)
+  did not finish. It was stopped after 8 minutes, 7 of them in ABC mapping of 271,570 gates,
+  because the time set aside for synthesis had run out. The GHASH multiplier stages therefore
+  have no figure.
 - ``lmg_red_alu`` was ended by a signal from outside the flow in technology mapping, at a
   12.4 GB peak. It has not been run again. ``lmg_red_lane`` above was measured instead, and
   ``lmg_red_stage`` (32 lanes and the result select) has not been run.
