@@ -12,34 +12,25 @@ Missed targets and failing tests
   95%), measured by ``make test`` (top test ``goodput`` in the link and default builds), and
   93.2% in the security build (``make top-run-goodput TOP_CFG=sec``). One VC at full rate
   reaches 98.8% in both. A backlog in the reorder RAM after a replay hole drains only in
-  slots without arriving data, so under full load it shrinks the 256-flit window. No attempt to
-  change this has been made yet. The test prints where the cycles of each 20,000-cycle window
+  slots without arriving data, so under full load it shrinks the 256-flit window. The shipped
+  RTL does not yet drain faster than the line. The test prints where the cycles of each 20,000-cycle window
   go (link build, seed 1). On mixed VCs at 1e-2, 100 data flits were destroyed, the reorder RAM
   held flits in every cycle with ``top - release`` at 165 flits on average and 256 at most, the
   sender was window-full (256 unacknowledged) for 1,023 cycles and the reorder head waited on a
   hole for 1,382. No message waited for credit, and ``m_axis`` was idle with a complete message
   for 97 cycles. On one VC at 1e-2, ``top - release`` stayed near 36 flits and the window never
   filled. The window stall accounts for most of the 6.2% that mixed traffic loses.
-* Security build: ``axis_rules`` delivered all 8 cut messages with the error bit within the
-  bound in the last CI run, but every mark travelled in the flit of the last granule, and the
-  test requires both places of the mark. The test now queues the message after half of the
-  cuts only once the packer has drained, which put 5 of 8 marks in the next flit in the default
-  build. That version has not yet run in the security build.
 
 Features not built yet
 ----------------------
 
-* Cover points that no test reaches yet, listed as known coverage checks in
-  ``dv/known_failing.txt``: the go-back-N pass started by a NAK of a flit replayed three times
-  (a receiver NAKs a sequence again only after a tag failure in the security build), the
-  go-back-N pass started by a timer expiry with the NAK queue full, and in the security build
-  the poison event after a second residue error on one beat, which only
-  ``corner_residue_last`` reaches. The key switches of the security build are now hit by
-  ``sec_key_rotation``.
-* ``corner_residue_last`` failed in the security build in the last CI run: the testbench's
-  check of decrypted wire traffic did not know the two extra contributions that the test sends
-  outside the reduction model, and stopped the test. The check now knows them. The test has not
-  been run again in that build.
+* Cover points that the last CI run did not reach, listed as known coverage checks in
+  ``dv/known_failing.txt``: the go-back-N pass started by a NAK of a flit replayed three times,
+  the go-back-N pass started by a timer expiry with the NAK queue full, and in the security
+  build the poison event after a second residue error on one beat. The directed tests
+  ``corner_nak_third_replay`` and ``corner_gbn_queue_full`` now reach the first two in the link
+  and default builds, and ``corner_residue_last``, which reaches the third, now passes in the
+  security build. The two go-back-N tests have not yet run in the security build.
 * The standalone proof of the NAK queue (``nak_queue``) is undecided. k-induction with yices,
   bitwuzla and boolector and abc pdr all ran past 5 minutes, and bounded runs stall at 5 to 6
   cycles, too few to fill 8 entries. ``make formal`` runs it under a 120 s time-out and reports
