@@ -30,7 +30,7 @@ Features not built yet
   build the poison event after a second residue error on one beat. The directed tests
   ``corner_nak_third_replay`` and ``corner_gbn_queue_full`` now reach the first two in the link
   and default builds, and ``corner_residue_last``, which reaches the third, now passes in the
-  security build. The two go-back-N tests have not yet run in the security build.
+  security build. All three passed at seed 1 in the security build when run by hand.
 * The standalone proof of the NAK queue (``nak_queue``) is undecided. k-induction with yices,
   bitwuzla and boolector and abc pdr all ran past 5 minutes, and bounded runs stall at 5 to 6
   cycles, too few to fill 8 entries. ``make formal`` runs it under a 120 s time-out and reports
