@@ -75,8 +75,10 @@ elaborations have ended and its testbench has left the Verilator front end, beca
 processes together come close to 24 GB. Coverage runs last, on the data of every test. CI
 samples the memory of all its processes every 5 s and prints the peak.
 
-Three choices are meant to cut the compile time (the known issues give what they achieved). The
-top-level testbenches keep `lmg_port` and `lmg_red_engine` as classes of their own
+Four choices are meant to cut the compile time (the known issues give what they achieved). Each
+top-level test runs in an initial process of its own, because Verilator inlines every task that a
+process calls into that process's C++ coroutine, and one process calling every test compiled as a
+single function for over 20 minutes. The top-level testbenches keep `lmg_port` and `lmg_red_engine` as classes of their own
 (`dv/lmg_tb.vlt`), so that the C++ of the eight ports and the two engines is compiled once, not
 once per instance. They compile the reduction lane and the AES pipeline once as Verilator
 hierarchical blocks. Unit testbenches and mutant copies compile at `-O0`, because they run for
