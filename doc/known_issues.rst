@@ -11,7 +11,10 @@ Missed targets and failing tests
 * Goodput at a post-FEC flit error rate of 1e-2 on mixed VCs is 93.8% of error-free (target
   95%), measured by ``make test`` (top test ``goodput`` in the link and default builds), and
   93.2% in the security build (``make top-run-goodput TOP_CFG=sec``). One VC at full rate
-  reaches 98.8% in both. A backlog in the reorder RAM after a replay hole drains only in
+  reaches 98.8% in both. In the security build ``make test`` measures over 5,000-cycle windows
+  to save time, and there it gave 98.8% on one VC and 98.9% on mixed VCs, because a window that
+  short ends before the backlog has built up (``top - release`` at 37 flits on average), so
+  that run checks function and not the figure. A backlog in the reorder RAM after a replay hole drains only in
   slots without arriving data, so under full load it shrinks the 256-flit window. The shipped
   RTL does not yet drain faster than the line. The test prints where the cycles of each 20,000-cycle window
   go (link build, seed 1). On mixed VCs at 1e-2, 100 data flits were destroyed, the reorder RAM
@@ -24,13 +27,6 @@ Missed targets and failing tests
 Features not built yet
 ----------------------
 
-* Cover points that the last CI run did not reach, listed as known coverage checks in
-  ``dv/known_failing.txt``: the go-back-N pass started by a NAK of a flit replayed three times,
-  the go-back-N pass started by a timer expiry with the NAK queue full, and in the security
-  build the poison event after a second residue error on one beat. The directed tests
-  ``corner_nak_third_replay`` and ``corner_gbn_queue_full`` now reach the first two in the link
-  and default builds, and ``corner_residue_last``, which reaches the third, now passes in the
-  security build. All three passed at seed 1 in the security build when run by hand.
 * The standalone proof of the NAK queue (``nak_queue``) is undecided. k-induction with yices,
   bitwuzla and boolector and abc pdr all ran past 5 minutes, and bounded runs stall at 5 to 6
   cycles, too few to fill 8 entries. ``make formal`` runs it under a 120 s time-out and reports
@@ -153,20 +149,19 @@ Weaknesses found by reasoning or probes
   ``lmg_red_lane`` exists for this reason. The ports (``lmg_port``, eight instances in the
   top-level testbench) take type parameters, so they are kept out of line as one class
   (``no_inline``) instead, which compiles their C++ once.
-* ``make ci`` has not been timed on two cores. The last run took 20 minutes and 112 minutes of
-  processor time on eight cores, so a two-core run should take about an hour. One run on
-  another day took 48 minutes and 321 minutes of processor time, with the top-level tests
-  using two to three times their usual processor time. The cause was not found. The last
-  object of the security testbench, the constructor code of the reduction engine (one 7.4 MB
-  file), compiles alone for several minutes, and Verilator's ``--output-split-cfuncs`` has not
-  been tried on it.
+* ``make ci`` has not been timed on two cores. The last run took 38 minutes and 187 minutes of
+  processor time on eight cores, with a second CI run beside it, so a two-core run should take
+  about 95 minutes, close to the 120-minute limit. The mutant rows of the reduction engine and
+  the security unit, which compile a testbench per row, and the top-level tests with coverage
+  take most of it. The last object of the security testbench, the constructor code of the
+  reduction engine (one 7.4 MB file), compiles alone for several minutes, and Verilator's
+  ``--output-split-cfuncs`` has not been tried on it.
 
 * The first 30 rows of the mutant table were drawn and run before they were committed. Only
   their waiver column has changed since the draw. The second draw (M031 to M042) and the third
   (M043 to M054) were committed before any of their rows was run.
-* ``make ci`` has not been run with the second and third mutant draws. Their 12 rows each took
-  about 1,950 and 1,000 seconds of processor time on a loaded machine (see the mutant testing
-  document), together six times the 478 seconds of the 30 earlier rows, mostly in compiling
-  the reduction engine's and the security unit's testbenches once per row.
+* The mutant stage takes four times the processor time it took with the first 30 rows: all 54
+  rows took 1,122 seconds and 1,934 seconds of processor time in the last CI run, mostly in
+  compiling the reduction engine's and the security unit's testbenches once per row.
 * The rows of the security unit were run against its unit test only, not against the
   top-level tests of the security build.
