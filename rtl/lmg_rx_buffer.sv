@@ -4,18 +4,18 @@ module lmg_rx_buffer
   import lmg_pkg::*;
 #(
   parameter  int unsigned BufferGranules = 2048,
-  localparam int unsigned PosBits        = $clog2(SlotsPerHalf + 1),
-  localparam int unsigned DoneBits       = $clog2(SlotsPerHalf + 2),
+  localparam int unsigned PosBits        = $clog2(NumSlots + 1),
+  localparam int unsigned DoneBits       = $clog2(NumSlots + 2),
   localparam int unsigned CountBits      = $clog2(BeatGranules + 1)
 ) (
   input  logic                                     clk,
   input  logic                                     rst_n,
   input  logic                                     reinit,
-  input  logic [SlotsPerHalf-1:0][GranuleBits-1:0] wr_data,
-  input  logic [SlotsPerHalf-1:0]                  wr_keep,
-  input  logic [SlotsPerHalf-1:0][    PosBits-1:0] wr_pos,
-  input  logic [SlotsPerHalf-1:0]                  wr_last,
-  input  logic [SlotsPerHalf-1:0]                  wr_error,
+  input  logic [    NumSlots-1:0][GranuleBits-1:0] wr_data,
+  input  logic [    NumSlots-1:0]                  wr_keep,
+  input  logic [    NumSlots-1:0][    PosBits-1:0] wr_pos,
+  input  logic [    NumSlots-1:0]                  wr_last,
+  input  logic [    NumSlots-1:0]                  wr_error,
   input  logic [     PosBits-1:0]                  wr_count,
   input  logic                                     wr_fix_prev,
   input  logic [     PosBits-1:0]                  wr_drop,
@@ -135,7 +135,7 @@ module lmg_rx_buffer
   always_comb begin
     comb_written = comb_q;
     for (int j = 0; j < CombGranules; j++) begin
-      for (int i = 0; i < SlotsPerHalf; i++) begin
+      for (int i = 0; i < NumSlots; i++) begin
         if (wr_keep[i] && (CombBits'(wr_pos[i]) == CombBits'(j - int'(wp_q[CombBits-1:0])))) begin
           comb_written[j].data  = wr_data[i];
           comb_written[j].last  = wr_last[i];

@@ -41,8 +41,8 @@ module lmg_rx_order
   output logic                              lost_message
 );
 
-  localparam int unsigned PosBits = $clog2(SlotsPerHalf + 1);
-  localparam int unsigned DoneBits = $clog2(SlotsPerHalf + 2);
+  localparam int unsigned PosBits = $clog2(NumSlots + 1);
+  localparam int unsigned DoneBits = $clog2(NumSlots + 2);
   localparam int unsigned CountBits = $clog2(BeatGranules + 1);
   localparam int unsigned LostBits = 16;
   localparam int unsigned StartBits = $clog2(WindowFlits * NumSlots + 1) + 1;
@@ -52,11 +52,11 @@ module lmg_rx_order
   logic                                                            nak_valid;
   logic      [     SeqBits-1:0]                                    nak_seq;
 
-  logic      [SlotsPerHalf-1:0][ GranuleBits-1:0]                  unpack_data;
-  logic      [      NumVcs-1:0][SlotsPerHalf-1:0]                  unpack_keep;
-  logic      [SlotsPerHalf-1:0][     PosBits-1:0]                  unpack_pos;
-  logic      [SlotsPerHalf-1:0]                                    unpack_last;
-  logic      [SlotsPerHalf-1:0]                                    unpack_error;
+  logic      [    NumSlots-1:0][ GranuleBits-1:0]                  unpack_data;
+  logic      [      NumVcs-1:0][    NumSlots-1:0]                  unpack_keep;
+  logic      [    NumSlots-1:0][     PosBits-1:0]                  unpack_pos;
+  logic      [    NumSlots-1:0]                                    unpack_last;
+  logic      [    NumSlots-1:0]                                    unpack_error;
   logic      [      NumVcs-1:0][     PosBits-1:0]                  unpack_count;
   logic      [      NumVcs-1:0]                                    unpack_fix_prev;
   logic      [      NumVcs-1:0][     PosBits-1:0]                  unpack_drop;
@@ -75,6 +75,7 @@ module lmg_rx_order
   logic      [      NumVcs-1:0]                                    lost;
   logic      [    LostBits-1:0]                                    lost_pending_q;
   logic      [    LostBits-1:0]                                    lost_new;
+  logic      [             1:0]                                    reorder_ready;
 
   logic      [   StartBits-1:0]                                    pending_q;
   logic      [   StartBits-1:0]                                    pending_lost;
@@ -99,7 +100,7 @@ module lmg_rx_order
     .reinit       (link.reinit),
     .nak_taken    (nak_taken),
     .check_enable (check_enable),
-    .stage_ready  (stage_ready),
+    .stage_ready  (reorder_ready),
     .out_valid    (stage_valid),
     .out_body     (stage_body),
     .verdict_pass (verdict_pass),
@@ -118,7 +119,11 @@ module lmg_rx_order
     .nak_sent     (nak_sent)
   );
 
-  // Unpack one half flit per cycle, as the in-order stage passes it
+  // Present engine-mode flits at most every other cycle, because the reduction engine takes one
+  // half flit per cycle
+  assign reorder_ready = stage_ready & {2{!(ctrl.engine_mode && stage_valid)}};
+
+  // Unpack one flit per cycle, as the in-order stage passes it
   lmg_rx_unpack u_unpack (
     .clk           (clk),
     .rst_n         (rst_n),

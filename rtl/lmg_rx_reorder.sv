@@ -29,6 +29,8 @@ module lmg_rx_reorder
 );
 
   localparam int unsigned SlotBits = WindowBits;
+  localparam int unsigned BankDepth = WindowFlits / 2;
+  localparam int unsigned BankBits = SlotBits - 1;
   localparam int unsigned CountBits = WindowBits + 1;
   localparam logic [SeqBits-1:0] WindowSize = SeqBits'(WindowFlits);
   localparam logic [SeqBits-1:0] BehindStart = SeqBits'((1 << SeqBits) - WindowFlits);
@@ -53,6 +55,10 @@ module lmg_rx_reorder
   logic                          nak_pending_q;
   logic        [    SeqBits-1:0] nak_seq_q;
   logic                          renak_q;
+  logic                          defer_q;
+  logic        [   SlotBits-1:0] defer_slot_q;
+  lmg_body_t                     defer_body_q;
+  logic                          drain_bank_q;
 
   logic                          arrival;
   logic                          arrival_data;
@@ -73,6 +79,7 @@ module lmg_rx_reorder
   logic                          accept;
   logic                          straight;
   logic                          store;
+  logic                          defer;
   logic                          drain;
 
   logic        [    SeqBits-1:0] release_next;
@@ -92,10 +99,14 @@ module lmg_rx_reorder
   logic                          nak_load;
   logic                          frontier_step;
 
-  logic                          ram_req;
-  logic                          ram_we;
-  logic        [   SlotBits-1:0] ram_addr;
-  lmg_body_t                     ram_rdata;
+  logic        [            1:0] bank_req;
+  logic        [            1:0] bank_we;
+  logic        [1:0][BankBits-1:0] bank_addr;
+  lmg_body_t   [            1:0] bank_wdata;
+  lmg_body_t   [            1:0] bank_rdata;
+  logic                          write_valid;
+  logic        [   SlotBits-1:0] write_slot;
+  lmg_body_t                     write_body;
 
   // Decode the arriving flit
   assign flit   = lmg_flit_t'(rx_flit.data);
@@ -131,29 +142,57 @@ module lmg_rx_reorder
 
   assign accept          = arrival_data && in_window && !in_check && !slot_held;
 
-  // The unpacker is busy for the cycle after each presentation, and a failed verdict rewinds the
-  // read pointer, so neither cycle presents. A blocked flit at read is stored instead.
-  assign allow           = !present_q && !fail;
+  // With the in-order check, read may run only one ahead of release, so a presentation is never
+  // followed by another in the next cycle. A failed verdict rewinds the read pointer and presents
+  // nothing either. A blocked flit at read is stored instead.
+  assign allow           = !(check_enable && present_q) && !fail;
   assign straight        = accept && (header.seq == read_q) && (held_q == '0) && allow
                          && stage_ready[header.key_slot];
   assign store           = accept && !straight;
-  assign drain           = !reinit && !store && read_held && allow && stage_ready[read_slot];
+  assign drain           = !reinit && !(defer_q && (defer_slot_q[0] == read_q[0])) && read_held
+                         && allow && stage_ready[read_slot];
 
-  // Reorder RAM, one flit per word
-  assign ram_req         = store || drain;
-  assign ram_we          = store;
-  assign ram_addr        = store ? header.seq[SlotBits-1:0] : read_q[SlotBits-1:0];
+  // A store into the bank that the drain reads waits one cycle in the defer register. The drain
+  // then reads the other bank, and no flit arrives, so the deferred write always goes through.
+  // Giving the store priority instead would lock the drain to one flit every other cycle.
+  assign defer           = store && drain && (header.seq[0] == read_q[0]);
+
+  // Reorder RAM, two banks by sequence parity
+  assign write_valid     = defer_q || (store && !defer);
+  assign write_slot      = defer_q ? defer_slot_q : header.seq[SlotBits-1:0];
+  assign write_body      = defer_q ? defer_body_q : body;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_we[b]    = write_valid && (write_slot[0] == 1'(b));
+      bank_req[b]   = bank_we[b] || (drain && (read_q[0] == 1'(b)));
+      bank_addr[b]  = bank_we[b] ? write_slot[SlotBits-1:1] : read_q[SlotBits-1:1];
+      bank_wdata[b] = write_body;
+    end
+  end
 
   lmg_ram_1p #(
-    .Depth(WindowFlits),
+    .Depth(BankDepth),
     .Width(BodyBits)
-  ) u_reorder_ram (
+  ) u_reorder_ram_even (
     .clk  (clk),
-    .req  (ram_req),
-    .we   (ram_we),
-    .addr (ram_addr),
-    .wdata(body),
-    .rdata(ram_rdata)
+    .req  (bank_req[0]),
+    .we   (bank_we[0]),
+    .addr (bank_addr[0]),
+    .wdata(bank_wdata[0]),
+    .rdata(bank_rdata[0])
+  );
+
+  lmg_ram_1p #(
+    .Depth(BankDepth),
+    .Width(BodyBits)
+  ) u_reorder_ram_odd (
+    .clk  (clk),
+    .req  (bank_req[1]),
+    .we   (bank_we[1]),
+    .addr (bank_addr[1]),
+    .wdata(bank_wdata[1]),
+    .rdata(bank_rdata[1])
   );
 
   // Advance release on a pass; a fail leaves the slot empty and rewinds read to release
@@ -215,6 +254,7 @@ module lmg_rx_reorder
       nak_pending_q <= 1'b0;
       nak_seq_q     <= '0;
       renak_q       <= 1'b0;
+      defer_q       <= 1'b0;
     end else if (reinit) begin
       release_q     <= '0;
       read_q        <= '0;
@@ -227,7 +267,9 @@ module lmg_rx_reorder
       nak_pending_q <= 1'b0;
       nak_seq_q     <= '0;
       renak_q       <= 1'b0;
+      defer_q       <= 1'b0;
     end else begin
+      defer_q    <= defer;
       release_q  <= release_next;
       read_q     <= read_next;
       top_q      <= top_next;
@@ -273,15 +315,22 @@ module lmg_rx_reorder
     end
   end
 
-  // Hold a straight flit for the in-order stage
+  // Hold a straight flit for the in-order stage, and a deferred store for its bank
   always_ff @(posedge clk) begin
     if (straight) begin
       straight_body_q <= body;
     end
+    if (defer) begin
+      defer_slot_q <= header.seq[SlotBits-1:0];
+      defer_body_q <= body;
+    end
+    if (drain) begin
+      drain_bank_q <= read_q[0];
+    end
   end
 
   assign out_valid = present_q;
-  assign out_body  = straight_q ? straight_body_q : ram_rdata;
+  assign out_body  = straight_q ? straight_body_q : bank_rdata[drain_bank_q];
 
   // Outputs
   assign peek_held     = held_q[peek_seq];
@@ -327,12 +376,24 @@ module lmg_rx_reorder
   assert property (@(posedge clk) disable iff (!rst_n) store |-> in_window && !slot_held)
   else $error("lmg_rx_reorder: store outside the window or into a held slot");
 
-  // One RAM access and one presentation per cycle, and only to a ready stage
+  // One access per bank and one presentation per cycle
   assert property (@(posedge clk) disable iff (!rst_n) !(straight && drain))
   else $error("lmg_rx_reorder: straight flit and drain together");
 
-  assert property (@(posedge clk) disable iff (!rst_n) present_q |=> !present_q)
-  else $error("lmg_rx_reorder: presentations on consecutive cycles");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(write_valid && drain && (write_slot[0] == read_q[0])))
+  else $error("lmg_rx_reorder: write and drain in one bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(defer_q && store))
+  else $error("lmg_rx_reorder: store while a deferred store waits");
+
+  assert property (@(posedge clk) disable iff (!rst_n) check_enable && present_q |=> !present_q)
+  else $error("lmg_rx_reorder: presentations on consecutive cycles with the in-order check");
+
+  // A deferred store is held and never the flit at read
+  assert property (@(posedge clk) disable iff (!rst_n)
+    defer_q |-> held_q[defer_slot_q] && (defer_slot_q != read_q[SlotBits-1:0]))
+  else $error("lmg_rx_reorder: deferred store not held or wanted by the drain");
 
   assert property (@(posedge clk) disable iff (!rst_n) fail |-> !straight && !drain)
   else $error("lmg_rx_reorder: presentation in the cycle of a failed verdict");

@@ -1,10 +1,10 @@
-// Receive unpacker, one half flit per cycle
+// Receive unpacker, one flit per cycle
 
 module lmg_rx_unpack
   import lmg_pkg::*;
 #(
-  localparam int unsigned PosBits  = $clog2(SlotsPerHalf + 1),
-  localparam int unsigned DoneBits = $clog2(SlotsPerHalf + 2)
+  localparam int unsigned PosBits  = $clog2(NumSlots + 1),
+  localparam int unsigned DoneBits = $clog2(NumSlots + 2)
 ) (
   input  logic                                              clk,
   input  logic                                              rst_n,
@@ -14,11 +14,11 @@ module lmg_rx_unpack
   /* verilator lint_off UNUSEDSIGNAL */  // the key slot is used by lmg_sec only
   input  lmg_body_t                                         in_body,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic         [SlotsPerHalf-1:0][ GranuleBits-1:0] out_data,
-  output logic         [      NumVcs-1:0][SlotsPerHalf-1:0] out_keep,
-  output logic         [SlotsPerHalf-1:0][     PosBits-1:0] out_pos,
-  output logic         [SlotsPerHalf-1:0]                   out_last,
-  output logic         [SlotsPerHalf-1:0]                   out_error,
+  output logic         [    NumSlots-1:0][ GranuleBits-1:0] out_data,
+  output logic         [      NumVcs-1:0][    NumSlots-1:0] out_keep,
+  output logic         [    NumSlots-1:0][     PosBits-1:0] out_pos,
+  output logic         [    NumSlots-1:0]                   out_last,
+  output logic         [    NumSlots-1:0]                   out_error,
   output logic         [      NumVcs-1:0][     PosBits-1:0] out_count,
   output logic         [      NumVcs-1:0]                   out_fix_prev,
   output logic         [      NumVcs-1:0][     PosBits-1:0] out_drop,
@@ -30,26 +30,21 @@ module lmg_rx_unpack
 
   localparam int unsigned LengthBits = $clog2(MaxMsgGranules + 1);
 
-  typedef lmg_desc_t [SlotsPerHalf-1:0] half_desc_t;
-  typedef logic [SlotsPerHalf-1:0][GranuleBits-1:0] half_data_t;
-
-  logic                                              second_q;
-  half_desc_t                                        second_desc_q;
-  half_data_t                                        second_data_q;
-  lmg_cut_t                                          cut_q;
+  lmg_granule_t [SlotsPerHalf-1:0]                   red_high_q;
   logic         [      NumVcs-1:0]                   open_q;
   logic         [      NumVcs-1:0][  LengthBits-1:0] length_q;
 
-  logic                                              half_valid;
-  half_desc_t                                        desc;
-  half_data_t                                        data;
+  logic                                              flit_valid;
+  lmg_desc_t    [    NumSlots-1:0]                   desc;
+  logic         [    NumSlots-1:0][ GranuleBits-1:0] data;
+  lmg_cut_t                                          cut;
 
   logic         [      NumVcs-1:0]                   open;
   logic         [      NumVcs-1:0][  LengthBits-1:0] length;
-  logic         [      NumVcs-1:0][SlotsPerHalf-1:0] keep;
-  logic         [SlotsPerHalf-1:0][     PosBits-1:0] pos;
-  logic         [SlotsPerHalf-1:0]                   last;
-  logic         [SlotsPerHalf-1:0]                   error;
+  logic         [      NumVcs-1:0][    NumSlots-1:0] keep;
+  logic         [    NumSlots-1:0][     PosBits-1:0] pos;
+  logic         [    NumSlots-1:0]                   last;
+  logic         [    NumSlots-1:0]                   error;
   logic         [      NumVcs-1:0][     PosBits-1:0] count;
   logic         [      NumVcs-1:0]                   fix_prev;
   logic         [      NumVcs-1:0][     PosBits-1:0] drop;
@@ -58,12 +53,13 @@ module lmg_rx_unpack
   logic         [      NumVcs-1:0][     PosBits-1:0] tail_pos;
   logic         [      NumVcs-1:0]                   has_prev;
   logic         [      NumVcs-1:0][     PosBits-1:0] prev_slot;
-  lmg_granule_t [SlotsPerHalf-1:0]                   red;
+  lmg_granule_t [    NumSlots-1:0]                   red;
 
-  // Select the half in work
-  assign half_valid = (in_valid || second_q) && !flush;
-  assign desc       = in_valid ? in_body.desc[SlotsPerHalf-1:0] : second_desc_q;
-  assign data       = in_valid ? in_body.slots[SlotsPerHalf-1:0] : second_data_q;
+  // Take the whole flit
+  assign flit_valid = in_valid && !flush;
+  assign desc       = in_body.desc;
+  assign data       = in_body.slots;
+  assign cut        = in_body.cut;
 
   // Frame the granules of each VC in slot order
   always_comb begin
@@ -82,8 +78,8 @@ module lmg_rx_unpack
     has_prev   = '0;
     prev_slot  = '0;
     red        = '0;
-    for (int i = 0; i < SlotsPerHalf; i++) begin
-      if (half_valid && desc[i].valid) begin
+    for (int i = 0; i < NumSlots; i++) begin
+      if (flit_valid && desc[i].valid) begin
         if (engine_mode && (desc[i].vc == VcReduction)) begin
           red[i].valid = 1'b1;
           red[i].som   = desc[i].som;
@@ -130,17 +126,17 @@ module lmg_rx_unpack
     end
 
     // Close a message cut at the sender after the last slot of the flit
-    if (cut_q.valid && open[cut_q.vc] && !(engine_mode && cut_q.vc == VcReduction)) begin
-      if (has_prev[cut_q.vc]) begin
-        last[prev_slot[cut_q.vc]]  = 1'b1;
-        error[prev_slot[cut_q.vc]] = 1'b1;
+    if (flit_valid && cut.valid && open[cut.vc] && !(engine_mode && cut.vc == VcReduction)) begin
+      if (has_prev[cut.vc]) begin
+        last[prev_slot[cut.vc]]  = 1'b1;
+        error[prev_slot[cut.vc]] = 1'b1;
       end else begin
-        fix_prev[cut_q.vc] = 1'b1;
+        fix_prev[cut.vc] = 1'b1;
       end
-      open[cut_q.vc]       = 1'b0;
-      done[cut_q.vc]       = done[cut_q.vc] + 1'b1;
-      tail_valid[cut_q.vc] = 1'b1;
-      tail_pos[cut_q.vc]   = count[cut_q.vc];
+      open[cut.vc]       = 1'b0;
+      done[cut.vc]       = done[cut.vc] + 1'b1;
+      tail_valid[cut.vc] = 1'b1;
+      tail_pos[cut.vc]   = count[cut.vc];
     end
   end
 
@@ -160,6 +156,7 @@ module lmg_rx_unpack
       out_tail_valid <= '0;
       out_tail_pos   <= '0;
       red_granules   <= '0;
+      red_high_q     <= '0;
     end else if (flush) begin
       open_q         <= '0;
       length_q       <= '0;
@@ -170,6 +167,7 @@ module lmg_rx_unpack
       out_done       <= '0;
       out_tail_valid <= '0;
       red_granules   <= '0;
+      red_high_q     <= '0;
     end else begin
       open_q         <= open;
       length_q       <= length;
@@ -183,7 +181,8 @@ module lmg_rx_unpack
       out_done       <= done;
       out_tail_valid <= tail_valid;
       out_tail_pos   <= tail_pos;
-      red_granules   <= red;
+      red_granules   <= flit_valid ? red[SlotsPerHalf-1:0] : red_high_q;
+      red_high_q     <= flit_valid ? red[NumSlots-1:SlotsPerHalf] : '0;
     end
   end
 
@@ -191,38 +190,21 @@ module lmg_rx_unpack
     out_data <= data;
   end
 
-  // Hold the second half, and the cut mark that follows its last slot
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      second_q <= 1'b0;
-      cut_q    <= '0;
-    end else begin
-      second_q <= in_valid && !flush;
-      cut_q    <= (in_valid && !flush) ? in_body.cut : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      second_desc_q <= in_body.desc[NumSlots-1:SlotsPerHalf];
-      second_data_q <= in_body.slots[NumSlots-1:SlotsPerHalf];
-    end
-  end
-
 `ifndef SYNTHESIS
-  // A new flit only after both halves of the last one
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !second_q)
-  else $error("lmg_rx_unpack: new flit during a second half");
+  // Engine-mode flits come at most every other cycle, so the second half has left
+  assert property (@(posedge clk) disable iff (!rst_n) flit_valid && engine_mode |->
+    red_high_q == '0)
+  else $error("lmg_rx_unpack: engine-mode flit while a second half waits");
 
   // A cut mark leaves no message open on its VC
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-    (cut_q.valid && !(engine_mode && cut_q.vc == VcReduction)) |-> !open[cut_q.vc])
+    (flit_valid && cut.valid && !(engine_mode && cut.vc == VcReduction)) |-> !open[cut.vc])
   else $error("lmg_rx_unpack: message still open after its cut mark");
 
   // A cut mark ends a message written earlier in place
   for (genvar v = 0; v < NumVcs; v++) begin : g_cut_assert
     assert property (@(posedge clk) disable iff (!rst_n || flush)
-      (cut_q.valid && cut_q.vc == lmg_vc_e'(v) && open_q[v] && !has_prev[v]
+      (flit_valid && cut.valid && cut.vc == lmg_vc_e'(v) && open_q[v] && !has_prev[v]
        && !(engine_mode && v == int'(VcReduction))) |=> out_fix_prev[v] && out_tail_valid[v])
     else $error("lmg_rx_unpack: cut mark did not close its message");
   end
@@ -230,7 +212,7 @@ module lmg_rx_unpack
   // Granules of one VC are counted once
   assert property (@(posedge clk) disable iff (!rst_n)
     !flush |-> (32'(out_count[0]) + 32'(out_count[1]) + 32'(out_count[2]) + 32'(out_count[3])) <=
-      SlotsPerHalf)
+      NumSlots)
   else $error("lmg_rx_unpack: more granules placed than slots");
 `endif
 

@@ -129,35 +129,56 @@ module lmg_formal_rx_reorder
     !rst_n || !u_dut.read_held || !stage_ready[u_dut.read_slot] || u_dut.fail || reinit
     || u_dut.drain || (blocked_q < 2'd2));
 
-  // Strengthen the induction with the state behind each delivery
-  logic [WindowBits-1:0] tracked_addr;
-  logic [   SeqBits:0]   tracked_word;
-  logic [   SeqBits-1:0] tracked_offset;
+  // Strengthen the induction with the state behind each delivery. Each bank tracks one word.
+  logic [1:0][WindowBits-1:0] tracked_slot;
+  logic [1:0][   SeqBits:0]   tracked_word;
+  logic [1:0][   SeqBits-1:0] tracked_offset;
+  logic [   SeqBits:0]        deferred_word;
+  logic [   SeqBits-1:0]      deferred_offset;
+  lmg_body_t                  drained_body;
 
-  assign tracked_addr   = u_dut.u_reorder_ram.tracked_addr_q;
-  assign tracked_word   = u_dut.u_reorder_ram.tracked_word_q[SeqBits:0];
-  assign tracked_offset = tracked_word[SeqBits-1:0] - release_seq;
+  assign tracked_slot[0]   = {u_dut.u_reorder_ram_even.tracked_addr_q, 1'b0};
+  assign tracked_slot[1]   = {u_dut.u_reorder_ram_odd.tracked_addr_q, 1'b1};
+  assign tracked_word[0]   = u_dut.u_reorder_ram_even.tracked_word_q[SeqBits:0];
+  assign tracked_word[1]   = u_dut.u_reorder_ram_odd.tracked_word_q[SeqBits:0];
+  assign tracked_offset[0] = tracked_word[0][SeqBits-1:0] - release_seq;
+  assign tracked_offset[1] = tracked_word[1][SeqBits-1:0] - release_seq;
+  assign deferred_word     = u_dut.defer_body_q.slots[0][SeqBits:0];
+  assign deferred_offset   = deferred_word[SeqBits-1:0] - release_seq;
+  assign drained_body      = u_dut.bank_rdata[u_dut.drain_bank_q];
 
   assert property (@(posedge clk)
     !(u_dut.present_q && u_dut.straight_q) ||
     (u_dut.straight_body_q.slots[0][SeqBits:0] == {1'b0, delivered_q}));
 
   assert property (@(posedge clk)
-    !(u_dut.present_q && !u_dut.straight_q) || u_dut.ram_rdata.slots[0][SeqBits] ||
-    (u_dut.ram_rdata.slots[0][SeqBits:0] == {1'b0, delivered_q}));
+    !(u_dut.present_q && !u_dut.straight_q) || drained_body.slots[0][SeqBits] ||
+    (drained_body.slots[0][SeqBits:0] == {1'b0, delivered_q}));
 
+  // A held slot that is not waiting in the defer register is in its bank
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    assert property (@(posedge clk)
+      !u_dut.held_q[tracked_slot[b]] ||
+      (u_dut.defer_q && (u_dut.defer_slot_q == tracked_slot[b])) ||
+      (!tracked_word[b][SeqBits] && (tracked_word[b][WindowBits-1:0] == tracked_slot[b]) &&
+       (tracked_offset[b] < SeqBits'(WindowFlits))));
+  end
+
+  // A deferred store carries the sequence of its slot, inside the window
   assert property (@(posedge clk)
-    !u_dut.held_q[tracked_addr] ||
-    (!tracked_word[SeqBits] && (tracked_word[WindowBits-1:0] == tracked_addr) &&
-     (tracked_offset < SeqBits'(WindowFlits))));
+    !rst_n || !u_dut.defer_q ||
+    (u_dut.held_q[u_dut.defer_slot_q] && !deferred_word[SeqBits] &&
+     (deferred_word[WindowBits-1:0] == u_dut.defer_slot_q) &&
+     (deferred_offset < SeqBits'(WindowFlits))));
 
   // Read runs one ahead of release exactly while a presented flit waits for its verdict, and the
-  // slot of that flit is empty
+  // slot of that flit is empty. Only without the check may presentations follow back to back.
   assert property (@(posedge clk)
     !rst_n || (u_dut.read_q == release_seq
                                + SeqBits'(check_enable && (u_dut.present_q || u_dut.check_q))));
 
-  assert property (@(posedge clk) !rst_n || !(u_dut.present_q && u_dut.check_q));
+  assert property (@(posedge clk)
+    !rst_n || !check_enable || !(u_dut.present_q && u_dut.check_q));
 
   assert property (@(posedge clk) !rst_n || (check_q == u_dut.check_q));
 
