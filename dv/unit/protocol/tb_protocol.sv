@@ -304,6 +304,7 @@ module tb_protocol;
   bit cover_third_expiry;
   bit cover_pending_cancel;
   int held_at_retrain;
+  int repeat_b;
   int wrap_expiry_ok;
 
   function automatic void fail(input string reason);
@@ -657,8 +658,11 @@ module tb_protocol;
         check_taken(1, h);
       end
       if (w.good && h.data) begin
+        // Count good copies of a flit that B has taken before
         if (!arrive_b.exists(w.ext)) begin
           arrive_b[w.ext] = cyc;
+        end else begin
+          repeat_b++;
         end
         while (arrive_b.exists(
             ref_rel_b
@@ -1013,6 +1017,7 @@ module tb_protocol;
     cover_third_expiry = 1'b0;
     cover_pending_cancel = 1'b0;
     held_at_retrain = -1;
+    repeat_b = 0;
     wrap_expiry_ok = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1273,7 +1278,8 @@ module tb_protocol;
     expect_ge("NAKs sent by B (10 and holes that the resync null flit reveals)", cnt_b.nak_sent, 1);
     expect_eq("go-back-N counted at A (rewind not counted)", cnt_a.go_back_n, 0);
     expect_eq("timer expiries at A", cnt_a.timer_expiry, 0);
-    expect_ge("duplicates at B", cnt_b.duplicate, WindowFlits / 2);
+    expect_ge("copies of flits that B had taken (rewind pass over the held flits)", repeat_b, 1);
+    expect_eq("duplicates at B, one per copy of a flit taken before", cnt_b.duplicate, repeat_b);
     expect_eq("transmissions of flit 10", fwd_count[10], 3);
     common_checks();
   endtask
