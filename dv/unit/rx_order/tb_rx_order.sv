@@ -911,6 +911,12 @@ module tb_rx_order;
   int cov_straight = 0;
   int cov_store = 0;
   int cov_drain = 0;
+  int cov_drain_store = 0;
+  int cov_defer = 0;
+  int cov_drain_back = 0;
+  int drain_run = 0;
+  int drain_run_max = 0;
+  bit drain_prev = 1'b0;
   int cov_commit[NumVcs];
   int cov_recommit[NumVcs];
   int cov_read[NumVcs];
@@ -924,6 +930,12 @@ module tb_rx_order;
       cov_straight += int'(dut.u_reorder.straight);
       cov_store += int'(dut.u_reorder.store);
       cov_drain += int'(dut.u_reorder.drain);
+      cov_drain_store += int'(dut.u_reorder.drain && dut.u_reorder.store);
+      cov_defer += int'(dut.u_reorder.defer);
+      cov_drain_back += int'(dut.u_reorder.drain && drain_prev);
+      drain_run = dut.u_reorder.drain ? drain_run + 1 : 0;
+      if (drain_run > drain_run_max) drain_run_max = drain_run;
+      drain_prev = dut.u_reorder.drain;
       top_offset = top_seq - release_seq;
       if (!reinit_prev && (top_offset > SeqBits'(WindowFlits))) begin
         $fatal(1, "[%0d] pointers out of order: release %0d top %0d", cycle, release_seq, top_seq);
@@ -1233,6 +1245,8 @@ module tb_rx_order;
     $display("cut messages delivered with the error bit %0d: %0d ended by a start, %0d by a mark in the same flit, %0d by a mark in the next flit",
              cut_delivered, cut_by_mode[0], cut_by_mode[1], cut_by_mode[2]);
     $display("reorder: %0d straight, %0d stored, %0d drained", cov_straight, cov_store, cov_drain);
+    $display("reorder drain: %0d in the cycle after a drain, %0d beside a store, %0d stores deferred, longest run %0d cycles",
+             cov_drain_back, cov_drain_store, cov_defer, drain_run_max);
     for (int v = 0; v < NumVcs; v++) begin
       $display(
         "VC %0d buffer: peak %0d granules, %0d row writes, %0d rewrites after a cut, %0d row reads, %0d evicted rows kept, %0d restores",
@@ -1251,6 +1265,9 @@ module tb_rx_order;
       $fatal(1, "no row restored after a re-initialization");
     end
     if ((cov_store == 0) || (cov_drain == 0)) $fatal(1, "reorder RAM not exercised");
+    if ((cov_drain_back == 0) || (cov_drain_store == 0) || (cov_defer == 0)) begin
+      $fatal(1, "reorder drain never ran faster than the line");
+    end
     if ((max_occupancy[0] < NearFull) && (max_occupancy[1] < NearFull) &&
         (max_occupancy[3] < NearFull)) begin
       $fatal(1, "no receive buffer came near full");
