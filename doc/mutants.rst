@@ -383,7 +383,7 @@ its own copy only.
        Result: **killed** (tb_replay: null flit carries descriptors or slots)
    * - M020
      - rx_order (``tb_rx_order``)
-     - ``lmg_rx_unpack.sv:167``
+     - ``lmg_rx_unpack.sv:164``
      - control
      - const_off_by_one
      - Old: ``out_count      <= '0;``
@@ -410,10 +410,10 @@ its own copy only.
 
        New: ``(spans_row1 || avail[!rp_row[0]] || last_found);``
 
-       Result: **killed** ([17260] message 4934 granule 5 data mismatch)
+       Result: **killed** ([7091] message 1983 granule 7 data mismatch)
    * - M023
      - rx_order (``tb_rx_order``)
-     - ``lmg_rx_reorder.sv:83``
+     - ``lmg_rx_reorder.sv:116``
      - datapath
      - const_off_by_one
      - Old: ``body          = '0;``

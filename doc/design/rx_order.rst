@@ -17,9 +17,9 @@ headers. The unit is split into four blocks that form one pipeline.
    * - Module
      - Job
    * - ``lmg_rx_reorder``
-     - Sequence check, 256-flit reorder RAM, NAK frontier, hole pointer
+     - Sequence check, 256-flit reorder RAM in two banks, NAK frontier, hole pointer
    * - ``lmg_rx_unpack``
-     - One half flit per cycle, message framing per VC, engine-mode VC 2 to ``red_granules``
+     - One flit per cycle, message framing per VC, engine-mode VC 2 to ``red_granules``
    * - ``lmg_rx_buffer``
      - Receive buffer of one VC with write-combining rows, head beat, freed-granule count
    * - ``lmg_rx_deliver``
@@ -162,12 +162,26 @@ past ``release``. Nothing else is stored for it. ``flit_received`` pulses for ev
 flit, duplicates included.
 
 A flit at ``read`` goes straight only while the reorder RAM holds nothing, the in-order
-stage is ready for its key slot, the unpacker did not take a flit in the cycle before (it needs
-two cycles per flit) and no verdict fails in this cycle. Otherwise it is written to the reorder
-RAM and drained from there. The drain reads the slot at ``read`` whenever it is held, the RAM
-is not being written, the in-order stage is ready for the held flit's key slot (kept in a bit
-map beside the held map) and the same two conditions hold, so the RAM is written and read at
-most once per flit slot. A backlog therefore drains in the slots without arriving data.
+stage is ready for its key slot and no verdict fails in this cycle. With the in-order check
+(``check_enable`` high) a flit is also never presented in the cycle after a presentation,
+because ``read`` may run only one ahead of ``release``. Otherwise the flit is written to the
+reorder RAM and drained from there. The drain reads the slot at ``read`` whenever it is held,
+the in-order stage is ready for the held flit's key slot (kept in a bit map beside the held
+map) and the same conditions hold.
+
+The reorder RAM is two one-port banks of 128 flits, one for even and one for odd sequences,
+each an ``lmg_ram_1p``. Consecutive drain reads alternate between the banks, so a backlog
+drains at one flit per cycle, twice the line rate, while flits keep arriving. A store that
+meets a drain read in the same bank waits one cycle in a defer register and is written in the
+next cycle. That cycle has no arriving flit, and the drain reads the other bank, so the
+deferred write always goes through. The slot counts as held from the cycle of the store. Giving
+the store priority over the drain instead would lock the drain into the cycles between
+arrivals and halve its rate.
+
+Without the in-order check nothing else limits the drain. In engine mode ``lmg_rx_order``
+lowers the stage-ready inputs of the reorder block in the cycle after each presentation, because
+the reduction engine takes one half flit per cycle. In the security build the in-order stage
+takes at most one flit every other cycle, as above, and delivers at most 8/7 of the line rate.
 
 In the security build the verdict of each presented flit comes one cycle after the
 presentation, so the ACK moves one cycle later than without security. A pass moves
@@ -193,16 +207,15 @@ rule of the security unit.
 Unpacking
 ---------
 
-The unpacker works on the first half of a flit in the cycle it arrives and on the second half,
-held in a register, in the next cycle. For every granule it finds its VC, its position among
-the granules of that VC in the half, and its end and error bits. The framing rules per VC are
-the following.
+The unpacker frames a whole flit in the cycle it arrives and can take a flit in every cycle.
+For every granule it finds its VC, its position among the granules of that VC in the flit, and
+its end and error bits. The framing rules per VC are the following.
 
 * A granule with the start bit while a message is open ends the open message at the granule
   before, which gets the end and error bits. The buffer sets these bits in place when that
   granule was written in an earlier cycle.
-* A valid cut mark in the flit ends the open message of its VC after the last slot, while the
-  second half is unpacked. Its last granule gets the end and error bits, in place when it was
+* A valid cut mark in the flit ends the open message of its VC after the last slot. Its last
+  granule gets the end and error bits, in place when it was
   written in an earlier cycle. A mark for a VC with no open message is ignored, and so is a
   mark for VC 2 in engine mode.
 * A message that reaches 32 granules without an end bit is closed there with the error bit.
@@ -212,9 +225,9 @@ the following.
   at once through the freed count.
 
 With ``ctrl.engine_mode`` set, VC 2 granules bypass the framing rules and leave on
-``red_granules`` at the slot they occupied, one cycle after their half was unpacked. VC 2 then
-uses no buffer space, and its advertised limit stays at the full buffer size above its freed
-count.
+``red_granules`` at the slot they occupied, those of the first half one cycle after the flit
+was unpacked and those of the second half, held in a register, one cycle later. VC 2 then uses
+no buffer space, and its advertised limit stays at the full buffer size above its freed count.
 
 Receive buffers
 ---------------
@@ -227,7 +240,11 @@ the beat at its read pointer it takes each of the two rows it needs from the com
 they still hold it, from the RAM data returning in this cycle, or from its row registers. When
 a combining row is overwritten while the reader still needs it, the row is copied into the
 reader's register, so a reader that follows closely behind the writer needs no RAM read. RAM
-writes take priority over reads. Seven granules in and eight out per cycle use about 15/16 of
+writes take priority over reads. Up to 14 granules are written per cycle, fewer than a row, so
+at most one row fills per cycle and its commit in the next cycle still finds it in its
+combining row. While a backlog drains into one VC at 14 granules per cycle the row writes take
+nearly every cycle of the port, and a reader that has fallen behind the combining rows waits
+for the gaps. At the line rate, seven granules in and eight out per cycle use about 15/16 of
 the port.
 
 A message is offered only when its last granule is in the buffer. A beat carries up to eight
@@ -290,7 +307,7 @@ in the following cycles, with TREADY high and no other message waiting.
    * - Ends in the first half of the flit
      - t + 4
    * - Ends in the second half of the flit
-     - t + 5
+     - t + 4
 
 The four register stages are the straight-flit register, the unpacker output, the combining
 row and the ``m_axis`` output register. A flit that must wait in the reorder RAM adds one
@@ -306,8 +323,9 @@ cycle, the order ``release`` <= frontier <= ``top`` <= ``release`` + 256 and ``r
 ``read`` <= ``release`` + 1 (the latter only with a flit under check), that ``release`` moves
 only on a pass and no flit is presented in a failing verdict cycle, that presentation n after
 a re-initialization, counting passes only, is sequence n, that a stored flit lies in the
-window, that the held counts per key slot match the held map, one reorder RAM access and one
-presentation at a time, a drain within three cycles of a held flit at ``read`` while the stage
+window, that the held counts per key slot match the held map, no write and drain read in one
+bank, no store while a deferred store waits, a deferred store that is held and is not the flit
+at ``read``, one presentation at a time, a drain within three cycles of a held flit at ``read`` while the stage
 is ready for it, and that the offered NAK is stable until taken or withdrawn and never names a
 held slot. The buffers check that the buffer never holds more than
 ``BufferGranules`` granules and is never written past the credit, that a message starts only
@@ -398,7 +416,9 @@ in resync and active, and after a core reset it pulses ``reinit`` in its first r
    * - Lost NAK, then 300 cycles of lost headers
      - One expiry and one replay recover the NAK. Each expiry gives one replay and one duplicate
    * - Retrain in mid-replay with 128 flits held (flit 10 and its replay lost)
-     - Flit 10 sent three times, no expiry, at least 128 duplicates
+     - Flit 10 sent three times, no expiry. At least one flit that B had taken arrives again,
+       and B counts every such copy as a duplicate. The drain releases the held flits faster
+       than the rewind pass resends them, so the ACK stops the pass before all 128
    * - Bursts of 12 and 40 lost flits
      - Go-back-N exactly when a NAK finds eight outstanding (the ninth), as a reference of the
        NAK queue rules predicts. All 12 holes NAKed once, at least the first nine of 40
@@ -417,6 +437,12 @@ start (from the flit it drove and the ``duplicate`` and ``out_of_window`` output
 it when its stage model fails the flit. A message taken in an ended life and never delivered
 was dropped by the re-initialization that ended it.
 
+The testbench also counts drains in the cycle after a drain, drains beside a store and
+deferred stores, and fails if any of them never occurs.
+
 Build and run it as for every unit testbench (fixed seed 1). Measured latency was 4 to 5
-cycles for messages ending in the first half (5 when two complete together) and 5 cycles for
-messages ending in the second half.
+cycles for messages ending in the first half and 5 cycles for messages ending in the second
+half. In phase 0 every second-half message completes together with a first-half message, so
+it is delivered one cycle later. Of 7,837 stored flits, 2,792 drains followed a drain in the
+cycle before, 1,255 met a store and 593 stores were deferred, and the longest run of drains was
+126 cycles.
