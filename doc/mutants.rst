@@ -440,7 +440,7 @@ its own copy only.
 
        New: ``masked_data[k]  = granule_keep[k] ? beat_data[select][k] : '1;``
 
-       Result: **killed** (new test case; [34] message 0 unused granule 2 not zero)
+       Result: **killed** (new test case; [34] message 0 unused granule 3 not zero)
    * - M026
      - tx_pack (``tb_tx_pack``)
      - ``lmg_tx_arbiter.sv:163``
