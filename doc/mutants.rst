@@ -403,7 +403,7 @@ its own copy only.
        Result: **killed** (lmg_rx_deliver: m_axis beat changed before TREADY)
    * - M022
      - rx_order (``tb_rx_order``)
-     - ``lmg_rx_buffer.sv:279``
+     - ``lmg_rx_buffer.sv:291``
      - control
      - drop_not
      - Old: ``(!spans_row1 || avail[!rp_row[0]] || last_found);``

@@ -37,6 +37,7 @@ module lmg_rx_buffer
   localparam int unsigned RowOffsetBits = $clog2(RowGranules);
   localparam int unsigned NumRows = BufferGranules / RowGranules;
   localparam int unsigned RowAddrBits = $clog2(NumRows);
+  localparam int unsigned BankRows = NumRows / 2;
   localparam int unsigned PtrBits = $clog2(BufferGranules) + 1;
   localparam int unsigned RowBits = PtrBits - RowOffsetBits;
   localparam int unsigned CombGranules = 2 * RowGranules;
@@ -68,9 +69,8 @@ module lmg_rx_buffer
   row_t  [              1:0]              rbuf_q;
   logic  [              1:0][RowBits-1:0] rbuf_tag_q;
   logic  [              1:0]              rbuf_valid_q;
-  logic                                   read_q;
-  logic                                   read_parity_q;
-  logic  [      RowBits-1:0]              read_row_q;
+  logic  [              1:0]              read_q;
+  logic  [              1:0][RowBits-1:0] read_row_q;
   logic  [   CreditBits-1:0]              freed_q;
   logic                                   lost_q;
 
@@ -100,14 +100,13 @@ module lmg_rx_buffer
   logic  [              1:0]              avail;
   logic  [              1:0]              readable;
   logic  [              1:0][RowBits-1:0] need_distance;
-  logic                                   read_issue;
-  logic                                   read_parity;
+  logic  [              1:0]              read_issue;
   comb_t                                  view;
-  row_t                                   ram_rdata;
   row_t                                   ram_wdata;
-  logic                                   ram_req;
-  logic                                   ram_we;
-  logic  [  RowAddrBits-1:0]              ram_addr;
+  row_t  [              1:0]              bank_rdata;
+  logic  [              1:0]              bank_req;
+  logic  [              1:0]              bank_we;
+  logic  [              1:0][RowAddrBits-1:0] bank_row;
 
   logic  [              1:0]              evict;
   logic  [              1:0]              evict_copy;
@@ -170,7 +169,7 @@ module lmg_rx_buffer
   always_comb begin
     comb_next = write_enable ? comb_written : comb_q;
     if (restore_q) begin
-      comb_next[restore_row_q[0]*RowGranules+:RowGranules] = ram_rdata;
+      comb_next[restore_row_q[0]*RowGranules+:RowGranules] = bank_rdata[restore_row_q[0]];
     end
   end
 
@@ -192,7 +191,7 @@ module lmg_rx_buffer
     for (int p = 0; p < 2; p++) begin
       need_row[p]      = (rp_row[0] == p[0]) ? rp_row : rp_row + 1'b1;
       in_comb[p]       = comb_tag_q[p] == need_row[p];
-      in_rdata[p]      = read_q && (read_parity_q == p[0]) && (read_row_q == need_row[p]);
+      in_rdata[p]      = read_q[p] && (read_row_q[p] == need_row[p]);
       in_rbuf[p]       = rbuf_valid_q[p] && (rbuf_tag_q[p] == need_row[p]);
       avail[p]         = in_comb[p] || in_rdata[p] || in_rbuf[p];
       need_distance[p] = wp_row - need_row[p];
@@ -200,37 +199,50 @@ module lmg_rx_buffer
     end
   end
 
-  // Read the missing row, the current one first
-  assign read_issue  = !restore_issue && !commit_write && (readable != '0);
-  assign read_parity = readable[rp_row[0]] ? rp_row[0] : !rp_row[0];
-
-  // Buffer RAM, one row of sixteen granules per word
+  // Buffer RAM, two banks by row parity with one row of sixteen granules per word. The two
+  // rows the reader needs lie in different banks, so each bank reads its own missing row in any
+  // cycle in which that bank is not written.
   always_comb begin
-    ram_req   = restore_issue || commit_write || read_issue;
-    ram_we    = !restore_issue && commit_write;
-    ram_addr  = read_issue ? need_row[read_parity][RowAddrBits-1:0] : commit_row_q;
     ram_wdata = comb_q[commit_row_q[0]*RowGranules+:RowGranules];
-    if (restore_issue) begin
-      ram_addr = tail_row[RowAddrBits-1:0];
+    for (int p = 0; p < 2; p++) begin
+      bank_we[p]    = commit_write && (commit_row_q[0] == p[0]);
+      read_issue[p] = !restore_issue && !bank_we[p] && readable[p];
+      bank_req[p]   = bank_we[p] || read_issue[p] || (restore_issue && (tail_row[0] == p[0]));
+      bank_row[p]   = bank_we[p] ? commit_row_q : need_row[p][RowAddrBits-1:0];
+      if (restore_issue) begin
+        bank_row[p] = tail_row[RowAddrBits-1:0];
+      end
     end
   end
 
   lmg_ram_1p #(
-    .Depth(NumRows),
+    .Depth(BankRows),
     .Width($bits(row_t))
-  ) u_ram (
+  ) u_ram_even (
     .clk  (clk),
-    .req  (ram_req),
-    .we   (ram_we),
-    .addr (ram_addr),
+    .req  (bank_req[0]),
+    .we   (bank_we[0]),
+    .addr (bank_row[0][RowAddrBits-1:1]),
     .wdata(ram_wdata),
-    .rdata(ram_rdata)
+    .rdata(bank_rdata[0])
+  );
+
+  lmg_ram_1p #(
+    .Depth(BankRows),
+    .Width($bits(row_t))
+  ) u_ram_odd (
+    .clk  (clk),
+    .req  (bank_req[1]),
+    .we   (bank_we[1]),
+    .addr (bank_row[1][RowAddrBits-1:1]),
+    .wdata(ram_wdata),
+    .rdata(bank_rdata[1])
   );
 
   // Keep an evicted row the reader still needs, and refresh a stale copy of it
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      read_load[p] = read_q && (read_parity_q == p[0]);
+      read_load[p] = read_q[p];
       evict[p] = comb_tag_next[p] != comb_tag_q[p];
       evict_copy[p] = evict[p] && ((comb_tag_q[p] == need_row[p]) ||
                       (rbuf_valid_q[p] && (rbuf_tag_q[p] == comb_tag_q[p]) && !read_load[p]));
@@ -243,7 +255,7 @@ module lmg_rx_buffer
       if (in_comb[p]) begin
         view[p*RowGranules+:RowGranules] = comb_q[p*RowGranules+:RowGranules];
       end else if (in_rdata[p]) begin
-        view[p*RowGranules+:RowGranules] = ram_rdata;
+        view[p*RowGranules+:RowGranules] = bank_rdata[p];
       end else begin
         view[p*RowGranules+:RowGranules] = rbuf_q[p];
       end
@@ -301,8 +313,7 @@ module lmg_rx_buffer
       in_msg_q      <= 1'b0;
       rbuf_tag_q    <= '0;
       rbuf_valid_q  <= '0;
-      read_q        <= 1'b0;
-      read_parity_q <= 1'b0;
+      read_q        <= '0;
       read_row_q    <= '0;
       freed_q       <= '0;
       lost_q        <= 1'b0;
@@ -332,14 +343,13 @@ module lmg_rx_buffer
 
       // Reader rows
       read_q        <= read_issue;
-      read_parity_q <= read_parity;
-      read_row_q    <= need_row[read_parity];
+      read_row_q    <= need_row;
       for (int p = 0; p < 2; p++) begin
         if (evict_copy[p]) begin
           rbuf_tag_q[p]   <= comb_tag_q[p];
           rbuf_valid_q[p] <= 1'b1;
         end else if (read_load[p]) begin
-          rbuf_tag_q[p]   <= read_row_q;
+          rbuf_tag_q[p]   <= read_row_q[p];
           rbuf_valid_q[p] <= 1'b1;
         end
       end
@@ -368,7 +378,7 @@ module lmg_rx_buffer
       if (evict_copy[p]) begin
         rbuf_q[p] <= comb_q[p*RowGranules+:RowGranules];
       end else if (read_load[p]) begin
-        rbuf_q[p] <= ram_rdata;
+        rbuf_q[p] <= bank_rdata[p];
       end
     end
   end
@@ -399,7 +409,10 @@ module lmg_rx_buffer
   assert property (@(posedge clk) disable iff (!rst_n) beat_take && !in_msg_q |-> msg_count_q != '0)
   else $error("lmg_rx_buffer: message started before it was complete");
 
-  // One RAM write per cycle
+  // One RAM write per cycle, and no read of a bank being written
+  assert property (@(posedge clk) disable iff (!rst_n) (read_issue & bank_we) == '0)
+  else $error("lmg_rx_buffer: read and write in one bank");
+
   assert property (@(posedge clk) disable iff (!rst_n) !(row_complete && recommit))
   else $error("lmg_rx_buffer: two row commits in one cycle");
 

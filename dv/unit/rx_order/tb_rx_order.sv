@@ -917,6 +917,8 @@ module tb_rx_order;
   int drain_run = 0;
   int drain_run_max = 0;
   bit drain_prev = 1'b0;
+  int cov_read_pair = 0;
+  int cov_read_beside_write = 0;
   int cov_commit[NumVcs];
   int cov_recommit[NumVcs];
   int cov_read[NumVcs];
@@ -960,7 +962,10 @@ module tb_rx_order;
       if (rst_n) begin
         cov_commit[v] += int'(dut.g_vc[v].u_buffer.commit_write);
         cov_recommit[v] += int'(dut.g_vc[v].u_buffer.recommit);
-        cov_read[v] += int'(dut.g_vc[v].u_buffer.read_issue);
+        cov_read[v] += $countones(dut.g_vc[v].u_buffer.read_issue);
+        cov_read_pair += int'(dut.g_vc[v].u_buffer.read_issue == 2'b11);
+        cov_read_beside_write += int'((dut.g_vc[v].u_buffer.read_issue != '0) &&
+                                      (dut.g_vc[v].u_buffer.bank_we != '0));
         cov_evict[v] += int'(dut.g_vc[v].u_buffer.evict_copy != '0);
         cov_restore[v] += int'(dut.g_vc[v].u_buffer.restore_issue);
         occupancy = (int'(dut.g_vc[v].u_buffer.wp_q) - int'(dut.g_vc[v].u_buffer.rp_q)) &
@@ -1253,6 +1258,8 @@ module tb_rx_order;
         v, max_occupancy[v], cov_commit[v], cov_recommit[v], cov_read[v], cov_evict[v],
         cov_restore[v]);
     end
+    $display("buffer banks: %0d cycles with a row read from both banks, %0d with a row read beside a row write",
+             cov_read_pair, cov_read_beside_write);
     if (count_oow != injected_oow) $fatal(1, "out_of_window count differs from injected");
     if (count_dup < injected_dup) $fatal(1, "duplicates not all counted");
     if (count_nak == 0) $fatal(1, "no NAK was sent");
@@ -1268,6 +1275,7 @@ module tb_rx_order;
     if ((cov_drain_back == 0) || (cov_drain_store == 0) || (cov_defer == 0)) begin
       $fatal(1, "reorder drain never ran faster than the line");
     end
+    if (cov_read_beside_write == 0) $fatal(1, "no row read beside a row write");
     if ((max_occupancy[0] < NearFull) && (max_occupancy[1] < NearFull) &&
         (max_occupancy[3] < NearFull)) begin
       $fatal(1, "no receive buffer came near full");
