@@ -410,7 +410,7 @@ its own copy only.
 
        New: ``(spans_row1 || avail[!rp_row[0]] || last_found);``
 
-       Result: **killed** ([7091] message 1983 granule 7 data mismatch)
+       Result: **killed** ([7992] message 1677 granule 4 data mismatch)
    * - M023
      - rx_order (``tb_rx_order``)
      - ``lmg_rx_reorder.sv:116``
