@@ -128,15 +128,16 @@ Array                 Depth x width   Macro            Macros
 ===================== =============== ================ ========
 Replay RAM            256 x 1863      fakeram7_256x256 8
 Reorder RAM bank (2)  128 x 1863      fakeram7_256x256 8
-Receive buffer (VC)   128 x 2080      fakeram7_256x256 9
+Receive buffer bank   64 x 2080       fakeram7_64x256  9
 Staging bank          128 x 1057      fakeram7_256x256 5
 ===================== =============== ================ ========
 
-A port therefore holds 60 macros (replay, two reorder banks and four receive buffers), and the
-tile 240 plus 40 for the staging banks of the reduction engine. Each reorder bank uses half the
-words of its macros. The reorder RAM is split by sequence parity so that a drain read and an
-arriving write can meet in one cycle, and that costs eight macros per port over one 256-flit
-array.
+Each reorder and receive buffer RAM is split into two banks, so that a read and a write can
+meet in one cycle. A port therefore holds 96 macros (replay, two reorder banks and two banks for
+each of four receive buffers), and the tile 384 plus 40 for the staging banks of the reduction
+engine. Each reorder bank uses half the words of its macros, so the split costs eight macros per
+port there. A receive buffer bank fits the smaller macro, and the split costs 9 macros per VC and
+about a tenth more macro area.
 
 The macros are one-port with no write mask. ``lmg_ram_macro`` drives ``ce_in`` with the
 request and ``we_in`` with the write enable. The wrapper keeps its read data from one read to

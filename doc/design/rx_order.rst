@@ -232,20 +232,24 @@ no buffer space, and its advertised limit stays at the full buffer size above it
 Receive buffers
 ---------------
 
-Each VC has a one-port RAM of ``BufferGranules / 16`` rows, each row holding 16 granules with
-an end and an error bit per granule (2,080 bits). Granules are written through two combining
-rows, selected by row parity. A row is written to the RAM in the cycle after it fills, and a
-row whose last granule is cut later is written again. The reader keeps two row registers. For
-the beat at its read pointer it takes each of the two rows it needs from the combining rows if
-they still hold it, from the RAM data returning in this cycle, or from its row registers. When
-a combining row is overwritten while the reader still needs it, the row is copied into the
-reader's register, so a reader that follows closely behind the writer needs no RAM read. RAM
-writes take priority over reads. Up to 14 granules are written per cycle, fewer than a row, so
-at most one row fills per cycle and its commit in the next cycle still finds it in its
-combining row. While a backlog drains into one VC at 14 granules per cycle the row writes take
-nearly every cycle of the port, and a reader that has fallen behind the combining rows waits
-for the gaps. At the line rate, seven granules in and eight out per cycle use about 15/16 of
-the port.
+Each VC has a RAM of ``BufferGranules / 16`` rows, each row holding 16 granules with an end
+and an error bit per granule (2,080 bits). It is built as two one-port banks, one for even and
+one for odd rows. Granules are written through two combining rows, selected by row parity. A
+row is written to the RAM in the cycle after it fills, and a row whose last granule is cut
+later is written again. The reader keeps two row registers. For the beat at its read pointer it
+takes each of the two rows it needs from the combining rows if they still hold it, from the RAM
+data returning in this cycle, or from its row registers. When a combining row is overwritten
+while the reader still needs it, the row is copied into the reader's register, so a reader that
+follows closely behind the writer needs no RAM read.
+
+Up to 14 granules are written per cycle, fewer than a row, so at most one row fills per cycle
+and its commit in the next cycle still finds it in its combining row. The two rows the reader
+needs lie in different banks. Each bank reads its missing row in any cycle in which that bank
+is not written, because row writes take priority in their bank. Consecutive rows alternate
+between the banks, so while a backlog drains into one VC at 14 granules per cycle, a reader
+that has fallen behind the combining rows still finds its bank free in about every other cycle.
+With a single one-port RAM the row writes took nearly every cycle of the port, the reader
+starved, and one-VC goodput at 1e-2 fell to 92.4% (``make top-run-goodput CFG=link``).
 
 A message is offered only when its last granule is in the buffer. A beat carries up to eight
 granules of one message and stops at its end bit.
@@ -437,12 +441,13 @@ start (from the flit it drove and the ``duplicate`` and ``out_of_window`` output
 it when its stage model fails the flit. A message taken in an ended life and never delivered
 was dropped by the re-initialization that ended it.
 
-The testbench also counts drains in the cycle after a drain, drains beside a store and
-deferred stores, and fails if any of them never occurs.
+The testbench also counts drains in the cycle after a drain, drains beside a store, deferred
+stores and receive buffer row reads beside a row write, and fails if any of them never occurs.
 
 Build and run it as for every unit testbench (fixed seed 1). Measured latency was 4 to 5
 cycles for messages ending in the first half and 5 cycles for messages ending in the second
 half. In phase 0 every second-half message completes together with a first-half message, so
-it is delivered one cycle later. Of 7,837 stored flits, 2,792 drains followed a drain in the
-cycle before, 1,255 met a store and 593 stores were deferred, and the longest run of drains was
-126 cycles.
+it is delivered one cycle later. Of 7,455 stored flits, 2,349 drains followed a drain in the
+cycle before, 1,331 met a store and 657 stores were deferred, and the longest run of drains was
+126 cycles. A receive buffer read a row beside a row write in 345 cycles and never read from
+both banks in one cycle.
