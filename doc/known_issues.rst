@@ -8,21 +8,24 @@ there without failing the run.
 Missed targets and failing tests
 --------------------------------
 
-* Goodput at a post-FEC flit error rate of 1e-2 on mixed VCs is 93.8% of error-free (target
-  95%), measured by ``make test`` (top test ``goodput`` in the link and default builds), and
-  93.2% in the security build (``make top-run-goodput TOP_CFG=sec``). One VC at full rate
-  reaches 98.8% in both. In the security build ``make test`` measures over 5,000-cycle windows
-  to save time, and there it gave 98.8% on one VC and 98.9% on mixed VCs, because a window that
-  short ends before the backlog has built up (``top - release`` at 37 flits on average), so
-  that run checks function and not the figure. A backlog in the reorder RAM after a replay hole drains only in
-  slots without arriving data, so under full load it shrinks the 256-flit window. The shipped
-  RTL does not yet drain faster than the line. The test prints where the cycles of each 20,000-cycle window
-  go (link build, seed 1). On mixed VCs at 1e-2, 100 data flits were destroyed, the reorder RAM
-  held flits in every cycle with ``top - release`` at 165 flits on average and 256 at most, the
-  sender was window-full (256 unacknowledged) for 1,023 cycles and the reorder head waited on a
-  hole for 1,382. No message waited for credit, and ``m_axis`` was idle with a complete message
-  for 97 cycles. On one VC at 1e-2, ``top - release`` stayed near 36 flits and the window never
-  filled. The window stall accounts for most of the 6.2% that mixed traffic loses.
+* Goodput at a post-FEC flit error rate of 1e-2 on mixed VCs in the security build was 93.2%
+  of error-free (target 95%, ``make top-run-goodput TOP_CFG=sec
+  TOP_ARGS_sec_goodput=+window=20000``), and 98.8% on one VC. Both figures predate the banked
+  reorder RAM and receive buffers, and the security build has not been measured at that window
+  since. Its in-order stage takes at most one flit every other cycle and delivers at most 8/7 of
+  the line rate, so a reorder backlog after a replay hole still drains about as fast as flits
+  arrive, and the target is expected to stay missed there. In the security build ``make test``
+  measures over 5,000-cycle windows to save time, which end before the backlog has built up, so
+  that run checks function and not the figure. In the link build the backlog drains at one flit
+  per cycle, and goodput at 1e-2 is 96.8% on mixed VCs and 99.2% on one VC (``make
+  top-run-goodput CFG=link``, seed 1), which meets the target. Before that change the link build
+  reached 93.8% on mixed VCs, because the backlog drained only in the cycles without an arriving
+  flit and kept the sender window-full for 1,023 cycles of each 20,000-cycle window. The test
+  prints where the cycles of each window go. On mixed VCs at 1e-2 in the link build, 99 data
+  flits were destroyed, the reorder RAM held flits in 11,408 cycles with ``top - release`` at
+  24.4 flits on average and 256 at most, the sender was window-full for 151 cycles and the
+  reorder head waited on a hole for 5,801. No message waited for credit, and ``m_axis`` was idle
+  with a complete message for 94 cycles.
 
 Features not built yet
 ----------------------
