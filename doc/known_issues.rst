@@ -16,10 +16,10 @@ Missed targets and failing tests
   the line rate, so a reorder backlog after a replay hole still drains about as fast as flits
   arrive, and the target is expected to stay missed there. In the security build ``make test``
   measures over 5,000-cycle windows to save time, which end before the backlog has built up, so
-  that run checks function and not the figure. In the link build the backlog drains at one flit
-  per cycle, and goodput at 1e-2 is 96.8% on mixed VCs and 99.2% on one VC (``make
-  top-run-goodput CFG=link``, seed 1), which meets the target. Before that change the link build
-  reached 93.8% on mixed VCs, because the backlog drained only in the cycles without an arriving
+  that run checks function and not the figure. In the link and default builds the backlog drains
+  at one flit per cycle, and goodput at 1e-2 is 96.8% on mixed VCs and 99.2% on one VC in both
+  (``make top-run-goodput CFG=link`` and ``CFG=default``, seed 1), which meets the target.
+  Before that change these builds reached 93.8% on mixed VCs, because the backlog drained only in the cycles without an arriving
   flit and kept the sender window-full for 1,023 cycles of each 20,000-cycle window. The test
   prints where the cycles of each window go. On mixed VCs at 1e-2 in the link build, 99 data
   flits were destroyed, the reorder RAM held flits in 11,408 cycles with ``top - release`` at
