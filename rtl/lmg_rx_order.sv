@@ -46,7 +46,6 @@ module lmg_rx_order
   localparam int unsigned CountBits = $clog2(BeatGranules + 1);
   localparam int unsigned LostBits = 16;
   localparam int unsigned StartBits = $clog2(WindowFlits * NumSlots + 1) + 1;
-  localparam int unsigned HalfStartBits = $clog2(SlotsPerHalf + 1);
   localparam int unsigned FlitStartBits = $clog2(NumSlots + 1);
 
   logic                                                            nak_valid;
@@ -83,13 +82,10 @@ module lmg_rx_order
   logic      [FlitStartBits-1:0]                                   stage_starts;
   logic      [FlitStartBits-1:0]                                   check_starts_q;
   logic                                                            check_q;
-  logic                                                            second_q;
-  logic      [SlotsPerHalf-1:0]                                    second_som_q;
-  logic      [SlotsPerHalf-1:0]                                    second_red_q;
-  logic      [SlotsPerHalf-1:0]                                    work_som;
-  logic      [SlotsPerHalf-1:0]                                    work_red;
-  logic      [HalfStartBits-1:0]                                   commit_q;
-  logic      [HalfStartBits-1:0]                                   commit_red_q;
+  logic      [    NumSlots-1:0]                                    work_som;
+  logic      [    NumSlots-1:0]                                    work_red;
+  logic      [FlitStartBits-1:0]                                   commit_q;
+  logic      [FlitStartBits-1:0]                                   commit_red_q;
   logic                                                            tag_fail;
 
   // Sequence check and reorder buffer
@@ -206,11 +202,11 @@ module lmg_rx_order
     end
   end
 
-  // Count the message starts of a half
-  function automatic logic [HalfStartBits-1:0] count_starts(input logic [SlotsPerHalf-1:0] som);
+  // Count the message starts of a flit
+  function automatic logic [FlitStartBits-1:0] count_starts(input logic [NumSlots-1:0] som);
     count_starts = '0;
-    for (int i = 0; i < SlotsPerHalf; i++) begin
-      count_starts = count_starts + HalfStartBits'(som[i]);
+    for (int i = 0; i < NumSlots; i++) begin
+      count_starts = count_starts + FlitStartBits'(som[i]);
     end
   endfunction
 
@@ -227,14 +223,15 @@ module lmg_rx_order
     end
   end
 
-  // Select the starts of the half in the unpacker, as lmg_rx_unpack does
+  // Take the starts of the flit in the unpacker. Of its engine-mode VC 2 starts, only those of
+  // the first half are on red_granules in the next cycle, because the second half follows a
+  // cycle later and a re-initialization flushes it.
   always_comb begin
-    for (int i = 0; i < SlotsPerHalf; i++) begin
-      work_som[i] = plain_valid ? plain_body.desc[i].valid && plain_body.desc[i].som : second_som_q[i];
-      work_red[i] = plain_valid ? plain_body.desc[i].vc == VcReduction : second_red_q[i];
+    for (int i = 0; i < NumSlots; i++) begin
+      work_som[i] = plain_valid && !link.reinit && plain_body.desc[i].valid && plain_body.desc[i].som;
+      work_red[i] = ctrl.engine_mode && i < SlotsPerHalf && work_som[i]
+                  && plain_body.desc[i].vc == VcReduction;
     end
-    work_som = (plain_valid || second_q) && !link.reinit ? work_som : '0;
-    work_red = ctrl.engine_mode ? work_som & work_red : '0;
   end
 
   assign tag_fail = check_enable && check_q && !verdict_pass;
@@ -244,9 +241,6 @@ module lmg_rx_order
       pending_q      <= '0;
       check_q        <= 1'b0;
       check_starts_q <= '0;
-      second_q       <= 1'b0;
-      second_som_q   <= '0;
-      second_red_q   <= '0;
       commit_q       <= '0;
       commit_red_q   <= '0;
     end else begin
@@ -262,18 +256,14 @@ module lmg_rx_order
       if (stage_valid) begin
         check_starts_q <= stage_starts;
       end
-      second_q <= plain_valid && !link.reinit;
-      for (int i = 0; i < SlotsPerHalf; i++) begin
-        second_som_q[i] <= plain_body.desc[SlotsPerHalf+i].valid && plain_body.desc[SlotsPerHalf+i].som;
-        second_red_q[i] <= plain_body.desc[SlotsPerHalf+i].vc == VcReduction;
-      end
       commit_q     <= count_starts(work_som);
       commit_red_q <= count_starts(work_red);
     end
   end
 
-  // Starts that left the unpacker in the cycle before a re-initialization reach the receive
-  // buffers only if they are engine-mode VC 2, because the buffers ignore writes during it
+  // Of the starts that left the unpacker in the cycle before a re-initialization, only the
+  // engine-mode VC 2 starts of the first half are kept, because the receive buffers ignore
+  // writes during it
   assign pending_lost = pending_q - StartBits'(commit_red_q);
 
   // Pulse once per dropped message, several VCs may drop in one cycle
@@ -302,7 +292,7 @@ module lmg_rx_order
 
   // With nothing held, presented, under check or unpacked, no start is pending
   assert property (@(posedge clk) disable iff (!rst_n || link.reinit)
-    held_slots == '0 && !stage_valid && !check_q && !plain_valid && !second_q |->
+    held_slots == '0 && !stage_valid && !check_q && !plain_valid |->
       pending_q == StartBits'(commit_q))
   else $error("lmg_rx_order: %0d message starts pending with the receive path empty",
               pending_q - StartBits'(commit_q));

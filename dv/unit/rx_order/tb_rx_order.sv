@@ -558,7 +558,7 @@ module tb_rx_order;
   function automatic void note_reinit();
     reinit_total++;
     if (dut.u_reorder.held_q != '0) reinit_held++;
-    if (dut.stage_valid || dut.check_q || dut.second_q || (dut.commit_q != '0)) reinit_busy++;
+    if (dut.stage_valid || dut.check_q || (dut.commit_q != '0)) reinit_busy++;
     life++;
   endfunction
 
