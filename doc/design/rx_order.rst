@@ -389,7 +389,9 @@ need no later message on the VC, so a mark that is not acted on leaves a message
    * - 7
      - Four re-initializations with 2, 30, 120 and 200 flits held behind a lost flit whose
        NAK is ignored, after 20 idle cycles. The lost messages are predicted from where each
-       message lies (taken start, end not released), and at least one start must be held
+       message lies (taken start, end not released), and at least one start must be held.
+       The release point of the reference and its taken but unreleased flits must match
+       ``release`` and the held map of the reorder RAM
 
 The protocol testbench ``dv/unit/protocol/tb_protocol.sv`` connects ``lmg_replay`` and
 ``lmg_rx_order`` of two endpoints through a flit channel (16 cycles each way, a lost flit is
@@ -439,7 +441,11 @@ In phases 3, 4, 6 and 7 the ``lost_message`` pulses must equal the messages that
 link life dropped. The testbench records the life in which the receiver took each message's
 start (from the flit it drove and the ``duplicate`` and ``out_of_window`` outputs) and clears
 it when its stage model fails the flit. A message taken in an ended life and never delivered
-was dropped by the re-initialization that ended it.
+was dropped by the re-initialization that ended it. The reference releases a taken flit once
+every sequence before it is taken. A tag failure takes back the release of the failed flit and
+of every flit behind it, because the failed slot is empty and the later flits wait in the
+reorder RAM for a copy of it. The failure must fall on the sequence that follows the passes of
+the life.
 
 The testbench also counts drains in the cycle after a drain, drains beside a store, deferred
 stores and receive buffer row reads beside a row write, and fails if any of them never occurs.

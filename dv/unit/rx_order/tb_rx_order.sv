@@ -156,6 +156,7 @@ module tb_rx_order;
   bit model_taken[1024];
   logic [FlitBits-1:0] model_flit[1024];
   logic [SeqBits-1:0] model_release;
+  logic [SeqBits-1:0] model_verdict;
   logic [NumVcs-1:0] buffer_empty;
 
   function automatic logic [GranuleBits-1:0] granule_value(int id, int k);
@@ -568,6 +569,7 @@ module tb_rx_order;
   function automatic void check_hole();
     int predicted;
     int held_starts;
+    int model_held;
     predicted   = 0;
     held_starts = 0;
     for (int id = hole_first_id; id < next_id; id++) begin
@@ -578,6 +580,25 @@ module tb_rx_order;
     end
     $display("[%0d] hole of %0d flits: %0d flits held, %0d messages lost, %0d of them with the start held",
              cycle, hole_target, $countones(dut.u_reorder.held_q), predicted, held_starts);
+    if (model_release != release_seq) begin
+      $fatal(1, "release %0d at the re-initialization, expected %0d", release_seq, model_release);
+    end
+
+    // Check that the flits taken and not released are exactly those in the reorder RAM
+    model_held = 0;
+    for (int q = 0; q < 1024; q++) begin
+      if (model_taken[q]) begin
+        model_held++;
+        if ((SeqBits'(q) - model_release) >= SeqBits'(WindowFlits) ||
+            !dut.u_reorder.held_q[q % WindowFlits]) begin
+          $fatal(1, "sequence %0d taken and not released, but not held in the reorder RAM", q);
+        end
+      end
+    end
+    if (model_held != $countones(dut.u_reorder.held_q)) begin
+      $fatal(1, "%0d flits held in the reorder RAM, expected %0d", $countones(dut.u_reorder.held_q),
+             model_held);
+    end
     if (dut.u_reorder.held_q == '0) $fatal(1, "no flit held in the reorder RAM at the re-initialization");
     if (held_starts == 0) $fatal(1, "no message start held in the reorder RAM at the re-initialization");
     hole_expected += predicted;
@@ -629,6 +650,7 @@ module tb_rx_order;
       start_life[m] = -1;
     end
     model_release = '0;
+    model_verdict = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     forever begin
@@ -723,6 +745,7 @@ module tb_rx_order;
     lmg_flit_t f;
     if (rst_n && link.reinit) begin
       model_release = '0;
+      model_verdict = '0;
       for (int q = 0; q < 1024; q++) model_taken[q] = 1'b0;
     end else if (rst_n) begin
       // A flit that fails its check at the in-order point is no longer held
@@ -732,6 +755,24 @@ module tb_rx_order;
             start_life[int'(stage_body_q.slots[i][31:0])] = -1;
           end
         end
+        if (release_seq != model_verdict) begin
+          $fatal(1, "[%0d] tag failure at release %0d, expected at sequence %0d", cycle,
+                 release_seq, model_verdict);
+        end
+
+        // Take back the release of the failed flit and of the flits behind it. The failed slot
+        // is empty, and the later flits wait in the reorder RAM until a copy of it arrives.
+        for (logic [SeqBits-1:0] q = model_verdict; q != model_release; q++) begin
+          f = lmg_flit_t'(model_flit[q]);
+          for (int i = 0; i < NumSlots; i++) begin
+            if (f.desc[i].valid && f.desc[i].som) start_released[slot_id(f, i)] = 1'b0;
+            if (f.desc[i].valid && f.desc[i].eom) end_released[slot_id(f, i)] = 1'b0;
+          end
+          model_taken[q] = q != model_verdict;
+        end
+        model_release = model_verdict;
+      end else if (stage_registered ? stage_check_q : stage_valid) begin
+        model_verdict++;
       end
       if (flit_received && !duplicate && !out_of_window) begin
         f = lmg_flit_t'(rx_flit.data);
