@@ -40,8 +40,10 @@ Features not built yet
   ``lmg_tx_pack``, ``lmg_replay``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker,
   ``lmg_phy_adapt`` and ``lmg_red_out`` meet setup at both corners after synthesis (``make
   synth-UNIT``), and so do the parts ``lmg_red_lane`` and ``lmg_sec_aes_pipe``.
-  ``lmg_rx_order`` misses setup at the slow corner by 605.1 ps (TNS -43,494.5 ps, ``make
-  synth-lmg_rx_order``), on paths from the input ``plain_valid`` to ``u_unpack.out_done``.
+  ``lmg_rx_order`` missed setup at the slow corner by 605.1 ps (TNS -43,494.5 ps, ``make
+  synth-lmg_rx_order``), on paths from the input ``plain_valid`` to ``u_unpack.out_done``,
+  measured before its unpacker took a whole flit per cycle. It has not been synthesized since,
+  and the whole-flit unpacker adds logic on that path.
   ``lmg_sec``, ``lmg_sec_ghash``, ``lmg_red_alu`` and ``lmg_red_ctx`` did not finish
   synthesis, and the timing of ``lmg_red_gate`` run alone did not finish, so their timing is
   not known. ``make pnr`` has not reached a routed layout.

@@ -202,6 +202,10 @@ What the models leave out
   random, and the replay limit is 1. ``link.m`` keeps both free.
 * Header processing takes one slot in ``pipe.m``. A deeper receive
   pipeline only delays headers, which ``link.m`` covers.
+* ``pipe.m`` drains one flit of the reorder RAM per slot, as rule 3 says.
+  The RTL drains up to two per slot (one per cycle) outside the security
+  build, so a backlog empties sooner than in the model. The model has not
+  been run with the faster drain.
 
 Protocol rules
 --------------
