@@ -154,19 +154,14 @@ Weaknesses found by reasoning or probes
   ``lmg_red_lane`` exists for this reason. The ports (``lmg_port``, eight instances in the
   top-level testbench) take type parameters, so they are kept out of line as one class
   (``no_inline``) instead, which compiles their C++ once.
-* ``make ci`` has not been timed on two cores. The last run took 38 minutes and 187 minutes of
-  processor time on eight cores, with a second CI run beside it, so a two-core run should take
-  about 95 minutes, close to the 120-minute limit. The mutant rows of the reduction engine and
-  the security unit, which compile a testbench per row, and the top-level tests with coverage
-  take most of it. The last object of the security testbench, the constructor code of the
-  reduction engine (one 7.4 MB file), compiles alone for several minutes, and Verilator's
-  ``--output-split-cfuncs`` has not been tried on it.
-
-* The first 30 rows of the mutant table were drawn and run before they were committed. Only
-  their waiver column has changed since the draw. The second draw (M031 to M042) and the third
-  (M043 to M054) were committed before any of their rows was run.
+* ``make ci`` has not been timed on two cores. The last run took 22 minutes and 149 minutes of
+  processor time on eight cores, so a two-core run should take about 75 minutes. The mutant
+  rows of the reduction engine and the security unit, which compile a testbench per row, and the
+  top-level tests with coverage take most of it. The last object of the security testbench, the
+  constructor code of the reduction engine (one 7.4 MB file), compiles alone for several
+  minutes, and Verilator's ``--output-split-cfuncs`` has not been tried on it.
 * The mutant stage takes four times the processor time it took with the first 30 rows: all 54
-  rows took 1,122 seconds and 1,934 seconds of processor time in the last CI run, mostly in
+  rows took 473 seconds and 1,745 seconds of processor time in the last CI run, mostly in
   compiling the reduction engine's and the security unit's testbenches once per row.
 * The rows of the security unit were run against its unit test only, not against the
   top-level tests of the security build.

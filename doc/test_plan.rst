@@ -899,9 +899,9 @@ are missing from the figures.
 ========= ======================= ======================= ============================
 Build     Line                    Branch                  Cover points
 ========= ======================= ======================= ============================
-Link      99.7% (391 of 392)      99.3% (670 of 675)      83 of 83 hit
-Default   99.6% (535 of 537)      98.9% (924 of 934)      122 of 122 hit
-Security  99.1% (653 of 659)      98.3% (1,120 of 1,139)  130 of 130 hit
+Link      99.7% (391 of 392)      99.3% (662 of 667)      83 of 83 hit
+Default   99.6% (535 of 537)      98.9% (916 of 926)      122 of 122 hit
+Security  99.1% (653 of 659)      98.3% (1,112 of 1,131)  130 of 130 hit
 ========= ======================= ======================= ============================
 
-The link and default figures miss the data of the known failing ``goodput`` test of each build.
+Every test of the list wrote its data.

@@ -88,28 +88,28 @@ at once into one folder. ccache (in `build/ccache`) shares compiled objects betw
 mutant copies. Yosys checks the reduction lane and the AES pipeline once on their own,
 including that no input reaches an output without passing a register, and reads them as black boxes in the whole build, which hides no loop.
 
-The last `.ci/run`, on an eight-core machine, took 38 minutes (2,248 seconds in `make ci`) and
-187 minutes of processor time, measured by `make ci`, which prints both for every stage. A
-second CI run shared the machine for most of it. Stages overlap, so their times add up to more
-than the whole run. Every test passed except the 2 listed in `dv/known_failing.txt`, every
-other check passed, and the memory of all CI processes peaked at 12.8 GB.
+The last `.ci/run`, on an eight-core machine, took 22 minutes (1,280 seconds in `make ci`) and
+149 minutes of processor time, measured by `make ci`, which prints both for every stage. Stages
+overlap, so their times add up to more than the whole run. Every test passed, the only known
+failure left is the undecided NAK queue proof of `make formal`, every other check passed, and
+the memory of all CI processes peaked at 14.4 GB.
 
 | Stage | Runs beside | Time (s) | Processor time (s) |
 | --- | --- | --- | --- |
-| Security build testbench (`build-sec`) | every stage but coverage | 658 | 1,749 |
-| Lint of three builds (`lint`) | builds | 212 | 219 |
-| Proofs (`formal`) | builds | 215 | 162 |
-| Elaboration of the default and link builds (`elab`) | builds | 217 | 258 |
-| Unit testbenches (`build-units`) | security build, lint, formal, elab | 203 | 725 |
-| Default and link testbenches (`build-top`) | security build and its elaboration | 606 | 1,766 |
-| Unit, link and default tests (`test-main`) | mutants, security build tests | 1,434 | 1,920 |
-| Mutants (`mutants`) | every test | 1,122 | 1,934 |
-| Security build tests (`test-sec`) | `test-main`, mutants | 1,418 | 2,197 |
-| Security build elaboration (`elab-sec`) | every build | 298 | 302 |
+| Security build testbench (`build-sec`) | every stage but coverage | 562 | 1,489 |
+| Lint of three builds (`lint`) | builds | 186 | 188 |
+| Proofs (`formal`) | builds | 190 | 148 |
+| Elaboration of the default and link builds (`elab`) | builds | 205 | 270 |
+| Unit testbenches (`build-units`) | security build, lint, formal, elab | 179 | 626 |
+| Default and link testbenches (`build-top`) | security build and its elaboration | 512 | 1,537 |
+| Unit, link and default tests (`test-main`) | mutants, security build tests | 584 | 1,305 |
+| Mutants (`mutants`) | every test | 473 | 1,745 |
+| Security build tests (`test-sec`) | `test-main`, mutants | 481 | 1,306 |
+| Security build elaboration (`elab-sec`) | every build | 297 | 305 |
 | Coverage (`coverage`) | nothing | 5 | 4 |
 
 The run has not been timed on a two-core machine. Its processor time divided by two is about
-94 minutes, within the 120-minute limit but with little margin.
+75 minutes, within the 120-minute limit.
 
 ## Measured results
 
@@ -125,7 +125,7 @@ build. See `doc/known_issues.rst` for what is not met.
 | NAK received to first lane word of the replay | at most 24 cycles | 19 cycles | 19 cycles | `make test` (`nak_latency`) |
 | Goodput at a post-FEC flit error rate of 1e-2, one VC | at least 95% of error-free | 99.2% (7.00 granules per cycle error-free) | 98.8% (6.50 granules per cycle error-free, `make top-run-goodput TOP_CFG=sec TOP_ARGS_sec_goodput=+window=20000`), before the banked receive path; `make test` uses windows too short for the figure | `make test` (`goodput`, 5,000-cycle windows in the security build) |
 | Goodput at a post-FEC flit error rate of 1e-2, mixed VCs | at least 95% of error-free | 96.8% (6.58 granules per cycle error-free) | 93.2%, missed (`make top-run-goodput TOP_CFG=sec TOP_ARGS_sec_goodput=+window=20000`), before the banked receive path; `make test` uses windows too short for the figure | `make test` (`goodput`, 5,000-cycle windows in the security build) |
-| Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,524 flits, 181 destroyed) | none over 20,000 flits (20,458 flits, 22 destroyed), the full size not run | `make test` (`gbn_1e3`) |
+| Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,524 flits, 181 destroyed) | none over 20,000 flits (20,233 flits, 20 destroyed), the full size not run | `make test` (`gbn_1e3`) |
 | Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
 | Reduction results across two error seeds | bit-identical | identical (1,024 results) | identical | `make test` (`red_error_seeds`) |
 | Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | not measured (run stopped at 9.3 GB in technology mapping) | not run | `make synth` |
