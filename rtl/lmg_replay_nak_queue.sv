@@ -197,6 +197,22 @@ module lmg_replay_nak_queue
     assert property (@(posedge clk) disable iff (!rst_n) keep_q[i] |-> kept[i])
     else $error("lmg_replay_nak_queue: sequence %0d lost from the queue", keep_seq_q[i]);
   end
+
+  // Insert and trim only inside the window from the ACK point
+  a_insert_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n) insert |-> op_offset < seq_t'(WindowFlits))
+  else $error("lmg_replay_nak_queue: insert of %0d outside the window", op_seq);
+
+  a_trim_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trim |-> (trim_offset != '0) && (trim_offset <= seq_t'(WindowFlits)))
+  else $error("lmg_replay_nak_queue: trim to %0d outside the window", trim_seq);
+
+  // Move the ACK point only to the trim point, or on a clear
+  a_ack_moves_on_trim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !clear |=> (ack_point == $past(trim ? trim_seq : ack_point)))
+  else $error("lmg_replay_nak_queue: ACK point moved to %0d without a trim", ack_point);
 `endif
 
 endmodule

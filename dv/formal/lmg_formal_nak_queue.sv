@@ -2,7 +2,12 @@
 
 module lmg_formal_nak_queue
   import lmg_pkg::*;
-(
+#(
+    // Prove the order invariants, else take them as proved and prove the entries
+    parameter bit OrderPart = 1'b1,
+    // Entries a trim drops in this order task, or -1 for every operation but a trim
+    parameter int TrimDrop  = -1
+) (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 clear,
@@ -36,6 +41,7 @@ module lmg_formal_nak_queue
   logic                watch_entry_sent;
   logic                picked_watch;
   logic                passed_watch;
+  logic                order_ok;
 
   lmg_replay_nak_queue u_dut (
       .clk       (clk),
@@ -90,6 +96,20 @@ module lmg_formal_nak_queue
     end
   end
 
+  // Split the order part into tasks, because one induction step over every trim is too slow for
+  // the solvers. The tasks together cover every cycle, since a trim drops 0 to NakQueueDepth
+  // entries, so what each of them proves holds for the queue.
+  always_comb begin
+    if (rst_n && OrderPart) begin
+      if (TrimDrop < 0) begin
+        assume (!trim);
+      end else begin
+        assume (!insert && !clear);
+        assume (!trim || (32'(u_dut.trim_count) == TrimDrop));
+      end
+    end
+  end
+
   // Reference for the watched sequence: queued, and its sent flag
   always_comb begin
     watch_sent_flag = watch_sent_q;
@@ -138,11 +158,41 @@ module lmg_formal_nak_queue
   assign passed_watch = pick_valid &&
                         (seq_t'(watch_seq - ack_point) < seq_t'(pick_seq - ack_point));
 
-  // Properties. The watched sequence is free, so each one covers every sequence.
+  // Check the order: packed from the head, in sequence order, inside the window
   always_comb begin
-    if (rst_n) begin
+    order_ok = 1'b1;
+    for (int unsigned i = 0; i < NakQueueDepth; i++) begin
+      if (u_dut.entry_q[i].valid &&
+          (seq_t'(u_dut.entry_q[i].seq - ack_point) >= seq_t'(WindowFlits))) begin
+        order_ok = 1'b0;
+      end
+      if (i > 0) begin
+        if (u_dut.entry_q[i].valid && !u_dut.entry_q[i-1].valid) begin
+          order_ok = 1'b0;
+        end
+        if (u_dut.entry_q[i].valid &&
+            (seq_t'(u_dut.entry_q[i-1].seq - ack_point) >=
+             seq_t'(u_dut.entry_q[i].seq - ack_point))) begin
+          order_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Order part: the order invariants and the counters
+  always_comb begin
+    if (rst_n && OrderPart) begin
+      assert (order_ok);
       assert (32'(used) <= NakQueueDepth);
       assert (full == (32'(used) == NakQueueDepth));
+    end
+  end
+
+  // Entry part: no loss, no duplicate and no corrupted entry. The order invariants proved by the
+  // order tasks are assumed. The watched sequence is free, so each property covers every sequence.
+  always_comb begin
+    if (rst_n && !OrderPart) begin
+      assume (order_ok);
       assert (watch_copies == UsedBits'(watch_in_q));
       assert (!watch_in_q || (watch_entry_sent == watch_sent_q));
       assert (!picked_watch || (watch_in_q && !watch_sent_q));
@@ -150,19 +200,12 @@ module lmg_formal_nak_queue
     end
   end
 
-  // Invariants the induction step needs: packed from the head, in order, inside the window
+  // Reach a full queue, a trim of all of it, and a replay pick of the watched entry
   always_comb begin
-    if (rst_n) begin
-      for (int unsigned i = 0; i < NakQueueDepth; i++) begin
-        assert (!u_dut.entry_q[i].valid ||
-                (seq_t'(u_dut.entry_q[i].seq - ack_point) < seq_t'(WindowFlits)));
-        if (i > 0) begin
-          assert (!u_dut.entry_q[i].valid || u_dut.entry_q[i-1].valid);
-          assert (!u_dut.entry_q[i].valid ||
-                  (seq_t'(u_dut.entry_q[i-1].seq - ack_point) <
-                   seq_t'(u_dut.entry_q[i].seq - ack_point)));
-        end
-      end
+    if (rst_n && !OrderPart) begin
+      cover (full);
+      cover (full && trim && (32'(u_dut.trim_count) == NakQueueDepth));
+      cover (full && picked_watch && (pick_seq != u_dut.entry_q[0].seq));
     end
   end
 

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Run every SymbiYosys proof and summarize
 # Usage: dv/formal/run.sh OUT_DIR JOBS
-# A proof passes only when sby exits 0 and its status file reads PASS. A missing tool, an
+# A proof passes only when sby exits 0 and its status file reads PASS, or for a proof split into
+# tasks, the status file of every task. A missing tool, an
 # undecided proof or a time-out fails the run, except for a proof listed as formal_<name> in
 # dv/known_failing.txt, which still runs, under a shorter time-out, and is reported as known.
 set -u
@@ -32,17 +33,33 @@ prove() {
   if grep -q "^formal_$name\b" dv/known_failing.txt; then
     limit=${FORMAL_KNOWN_TIMEOUT:-120}
   fi
-  if timeout "$limit" sby -f "$file" -d "$dir" >"$out/$name.log" 2>&1 &&
-    [ "$(cut -d' ' -f1 "$dir/status" 2>/dev/null)" = PASS ]; then
-    verdict=PASS
+  local tasks
+  mapfile -t tasks < <(sby --dumptasks "$file" 2>/dev/null)
+  verdict=FAIL
+  if [ ${#tasks[@]} -eq 0 ]; then
+    if timeout "$limit" sby -f "$file" -d "$dir" >"$out/$name.log" 2>&1 &&
+      [ "$(cut -d' ' -f1 "$dir/status" 2>/dev/null)" = PASS ]; then
+      verdict=PASS
+    fi
   else
-    verdict=FAIL
+    # Run every task, each in its own folder, and pass only if each one reads PASS
+    mkdir -p "$dir"
+    if timeout "$limit" sby -f "$file" --prefix "$dir/task" -j "$jobs" >"$out/$name.log" 2>&1; then
+      verdict=PASS
+      local task
+      for task in "${tasks[@]}"; do
+        if [ "$(cut -d' ' -f1 "$dir/task_$task/status" 2>/dev/null)" != PASS ]; then
+          verdict=FAIL
+          echo "formal: $name task $task did not pass"
+        fi
+      done
+    fi
   fi
   echo "$name $verdict $((SECONDS - start))s" >"$out/$name.result"
   echo "formal: $name $verdict after $((SECONDS - start)) s"
 }
 export -f prove
-export out
+export out jobs
 
 echo "formal: ${#proofs[@]} proofs, $jobs in parallel"
 printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -I{} bash -c 'prove {}'
