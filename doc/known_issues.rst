@@ -30,11 +30,6 @@ Missed targets and failing tests
 Features not built yet
 ----------------------
 
-* The standalone proof of the NAK queue (``nak_queue``) is undecided. k-induction with yices,
-  bitwuzla and boolector and abc pdr all ran past 5 minutes, and bounded runs stall at 5 to 6
-  cycles, too few to fill 8 entries. ``make formal`` runs it under a 120 s time-out and reports
-  it as known. Its no-overflow and no-duplicate-insert contract is proved inside
-  ``replay_keep``.
 * ``make synth`` of the whole tile has not completed. It was stopped in technology mapping at
   9.3 GB after 49 minutes, so the tile has no slack, area or macro figure. Of the units,
   ``lmg_tx_pack``, ``lmg_replay``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker,
@@ -60,6 +55,18 @@ Weaknesses found by reasoning or probes
   on the peer's replay and on the in-order stage becoming ready, and is not proved. The RAM
   macro path (``LMG_ASAP7_MACROS``) is not in the proof. The in-order stage of the security
   unit (keystream order, tag check) is checked by its assertions and the unit test only.
+* The NAK queue proof (``nak_queue``) takes the rules of its caller as assumptions: an insert
+  only with room, never as a duplicate and never in the cycle of a trim, an insert or a trim only
+  inside the 256-flit window from the ACK point, and an ACK point that moves only to the trim
+  point or on a clear. In ``lmg_replay`` these rules follow from the operation decode and from at
+  most 256 outstanding flits. ``replay_keep`` proves the room and duplicate rules and the bound of
+  256, but not the other three. They are checked by the queue's own SVA in simulation
+  (``a_insert_in_window``, ``a_trim_in_window``, ``a_ack_moves_on_trim``).
+* The NAK queue proof is split into tasks. Its entry task assumes the order invariants that the
+  order tasks prove, so a fault that breaks the order (a duplicate insert, for example) fails an
+  order task and not the entry task. The order tasks that take a trim allow no insert, so their
+  base cases start from an empty queue, and a trim fault that breaks the order shows up there
+  only as a failed induction step, with no trace from reset.
 * The credit proof takes the arbiter's rules as assumptions (a message starts only on
   ``start_ok``, stays on one VC and holds at most 32 granules). ``lmg_tx_arbiter`` itself is not
   in the proof.

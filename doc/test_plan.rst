@@ -716,9 +716,10 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on every ``dv/formal/*.sby`` file, each in its own folder
-under ``build/formal``, and passes only when every proof ends in PASS. A proof that is
-undecided or runs past its time-out fails. A proof listed as ``formal_<name>`` in
-``dv/known_failing.txt`` still runs, under a time-out of 120 s, and is reported as known.
+under ``build/formal``, and passes only when every proof ends in PASS, and every task of a
+proof that is split into tasks. A proof that is undecided or runs past its time-out fails. A
+proof listed as ``formal_<name>`` in ``dv/known_failing.txt`` still runs, under a time-out of
+120 s, and is reported as known.
 
 Each harness (``dv/formal/lmg_formal_<unit>.sv``) drives the shipped module with free inputs,
 keeps a small reference of its own, and asserts one-expression properties, because Yosys reads
@@ -760,16 +761,50 @@ Proof                    What is proved (k-induction with ``smtbmc yices``)     
                          ``r``, so the sum is ((r0 + r1) + r2) + r3. Proved at
                          1 and 32 contexts. Depth 7.                            ``a_operands_in_rank_order``
 ``nak_queue``            ``lmg_replay_nak_queue`` holds a watched sequence      ``a_no_duplicate``,
-                         exactly once while its contract says so, never more    ``a_entry_kept``
-                         than 8 entries, in order. Undecided (see the known
-                         issues).
+                         exactly once while its reference does, with the sent   ``a_entry_kept``
+                         flag of the reference, so it loses, repeats and
+                         corrupts no entry, and picks no entry behind the
+                         watched one while that one waits. Its entries stay
+                         packed from the head, in sequence order and inside
+                         the window, and ``full`` is set exactly at 8
+                         entries. Twelve tasks, each closing at depth 1,
+                         ``smtbmc bitwuzla``.
 ======================== ====================================================== ====================
 
 The assumptions are the interface rules of each unit: new flits arrive in sequence order at
 ``lmg_replay``, flits arrive at most every other cycle at ``lmg_rx_reorder``, the peer of
 ``lmg_tx_credit`` follows the receiver rules below and the arbiter starts a message only on
-``start_ok``, and the NAK queue's caller never inserts while full or as a duplicate. The rank
-gate proof assumes only a start in reset.
+``start_ok``, and the NAK queue's caller inserts only with room, never as a duplicate or in
+the cycle of a trim, inserts and trims only inside the window from the ACK point, and moves the
+ACK point only to the trim point or on a clear. The rank gate proof assumes only a start in
+reset.
+
+One induction step of the NAK queue over every operation took 330 s with bitwuzla, and yices
+did not finish it, so the proof is split into tasks. The order tasks prove the order
+invariants and ``full``. Task ``order_hold`` takes every operation but a trim, and tasks
+``order_drop0`` to ``order_drop8`` take only trims, each with one number of entries dropped
+(``trim_count`` in the queue). Because a trim drops 0 to 8 entries, the ten tasks together cover every cycle, so the
+order invariants hold for the queue. Task ``entry`` assumes them and proves the watched sequence
+against its reference. The base cases run to step 3 (order) and step 5 (entry), and task
+``reach`` covers a full queue, a trim of all 8 entries and a pick of the watched entry behind the
+head, each reached at step 9. In a ``make formal`` run of all five proofs, which took 295 s on
+an eight-core machine shared with other jobs (load average near 30), the NAK queue proof took
+137 s.
+
+Three deliberate faults were planted, each in a copy of the queue, and the proof was run on each
+once by hand (not part of ``make formal``). They are test bugs, not switches in the design.
+
+=============================================== =================================================
+Fault                                           Result
+=============================================== =================================================
+Duplicate check removed (``op_hit`` never set)  ``order_hold`` fails with a trace from reset,
+                                                entry order broken at step 3
+``trim_count`` compares with ``<=``, not ``<``  ``entry`` fails with a trace from reset, the
+                                                entry at the new ACK point lost at step 3
+``full`` tied low                               ``order_hold`` and ``entry`` fail their induction
+                                                step, and ``reach`` fails an assertion on its
+                                                trace to a full queue
+=============================================== =================================================
 
 The transmit credit proof models the peer of one VC, any of the four, chosen freely and held
 for the run. The other VCs take free limits. The peer holds granules, frees them at will and

@@ -63,10 +63,12 @@ and `make test` runs every unit and top-level test on fixed seeds and prints `N 
 failed`. Every test binary is built with Verilator line and user coverage, and each test
 writes its own coverage data, so `make coverage` only merges the data of the whole list and
 checks line and branch coverage of each build and the cover points of the test plan.
-`make formal` runs the SymbiYosys proofs of `dv/formal`. `make mutants` plants each of the deliberate test bugs of `dv/mutants/mutants.tsv`
-in its own copy of the RTL and checks that its unit test catches it. `make model` runs the
-protocol models with rumur, and `make synth` and `make pnr` run the ASAP7 flow, all three
-outside CI. `.ci/run` installs what the checks need and runs the test command.
+`make formal` runs the SymbiYosys proofs of `dv/formal`, and all five decide. The NAK queue
+proof runs as twelve tasks in parallel. In the last `make formal` run all five passed in 295 s,
+137 s of it for the NAK queue, on an eight-core machine shared with other jobs. `make mutants`
+plants each of the deliberate test bugs of `dv/mutants/mutants.tsv` in its own copy of the RTL
+and checks that its unit test catches it. `make model` runs the protocol models with rumur, and
+`make synth` and `make pnr` run the ASAP7 flow, all three outside CI. `.ci/run` installs what the checks need and runs the test command.
 
 The security build's testbench is the longest build, so CI starts it first and runs lint,
 the proofs, elaboration, the unit builds, the other two top-level builds, their tests and the
@@ -91,7 +93,7 @@ including that no input reaches an output without passing a register, and reads 
 The last `.ci/run`, on an eight-core machine, took 22 minutes (1,280 seconds in `make ci`) and
 149 minutes of processor time, measured by `make ci`, which prints both for every stage. Stages
 overlap, so their times add up to more than the whole run. Every test passed, the only known
-failure left is the undecided NAK queue proof of `make formal`, every other check passed, and
+failure left was the NAK queue proof of `make formal`, undecided at the time, every other check passed, and
 the memory of all CI processes peaked at 14.4 GB.
 
 | Stage | Runs beside | Time (s) | Processor time (s) |
