@@ -64,9 +64,9 @@ Weaknesses found by reasoning or probes
   (``a_insert_in_window``, ``a_trim_in_window``, ``a_ack_moves_on_trim``).
 * The NAK queue proof is split into tasks. Its entry task assumes the order invariants that the
   order tasks prove, so a fault that breaks the order (a duplicate insert, for example) fails an
-  order task and not the entry task. The order tasks that take a trim allow no insert, so their
-  base cases start from an empty queue, and a trim fault that breaks the order shows up there
-  only as a failed induction step, with no trace from reset.
+  order task and not the entry task. The order tasks that take a trim allow no insert or clear,
+  so their base cases start from an empty queue, and a trim fault that breaks the order shows up
+  there only as a failed induction step, with no trace from reset.
 * The credit proof takes the arbiter's rules as assumptions (a message starts only on
   ``start_ok``, stays on one VC and holds at most 32 granules). ``lmg_tx_arbiter`` itself is not
   in the proof.

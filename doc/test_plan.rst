@@ -781,9 +781,9 @@ reset.
 
 One induction step of the NAK queue over every operation took 330 s with bitwuzla, and yices
 did not finish it, so the proof is split into tasks. The order tasks prove the order
-invariants and ``full``. Task ``order_hold`` takes every operation but a trim, and tasks
-``order_drop0`` to ``order_drop8`` take only trims, each with one number of entries dropped
-(``trim_count`` in the queue). Because a trim drops 0 to 8 entries, the ten tasks together cover every cycle, so the
+invariants and ``full``. Task ``order_hold`` takes every cycle without a trim or with a clear,
+and tasks ``order_drop0`` to ``order_drop8`` take only trims without a clear, each with one
+number of entries dropped (``trim_count`` in the queue). Because a trim drops 0 to 8 entries, the ten tasks together cover every cycle, so the
 order invariants hold for the queue. Task ``entry`` assumes them and proves the watched sequence
 against its reference. The base cases run to step 3 (order) and step 5 (entry), and task
 ``reach`` covers a full queue, a trim of all 8 entries and a pick of the watched entry behind the

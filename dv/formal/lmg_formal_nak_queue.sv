@@ -5,7 +5,7 @@ module lmg_formal_nak_queue
 #(
     // Prove the order invariants, else take them as proved and prove the entries
     parameter bit OrderPart = 1'b1,
-    // Entries a trim drops in this order task, or -1 for every operation but a trim
+    // Entries a trim drops in this order task, or -1 for every cycle without a trim or with a clear
     parameter int TrimDrop  = -1
 ) (
     input logic                 clk,
@@ -102,7 +102,7 @@ module lmg_formal_nak_queue
   always_comb begin
     if (rst_n && OrderPart) begin
       if (TrimDrop < 0) begin
-        assume (!trim);
+        assume (!trim || clear);
       end else begin
         assume (!insert && !clear);
         assume (!trim || (32'(u_dut.trim_count) == TrimDrop));

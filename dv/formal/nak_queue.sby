@@ -1,11 +1,11 @@
 # NAK queue: no duplicate, no lost or corrupted entry, never over its depth (unbounded, k-induction)
 
 # Unbounded proof by k-induction, split into tasks. The order tasks prove the order invariants and
-# the counters, one task for the operations other than a trim and one for each number of entries a
-# trim drops. The entry task takes the order invariants as proved and proves the watched sequence
-# against its reference. Every induction closes at depth 1. The base cases run to step 3 (order)
-# and step 5 (entry), and the reach task covers a full queue, its whole trim and a pick behind the
-# head by step 9.
+# the counters, one task for the cycles without a trim or with a clear, and one for each number of
+# entries a trim drops. The entry task takes the order invariants as proved and proves the watched
+# sequence against its reference. Every induction closes at depth 1. The base cases run to step 3
+# (order) and step 5 (entry), and the reach task covers a full queue, its whole trim and a pick
+# behind the head by step 9.
 
 [tasks]
 order_hold order
