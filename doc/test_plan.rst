@@ -787,9 +787,9 @@ number of entries dropped (``trim_count`` in the queue). Because a trim drops 0 
 order invariants hold for the queue. Task ``entry`` assumes them and proves the watched sequence
 against its reference. The base cases run to step 3 (order) and step 5 (entry), and task
 ``reach`` covers a full queue, a trim of all 8 entries and a pick of the watched entry behind the
-head, each reached at step 9. In a ``make formal`` run of all five proofs, which took 295 s on
+head, each reached at step 9. In a ``make formal`` run of all five proofs, which took 565 s on
 an eight-core machine shared with other jobs (load average near 30), the NAK queue proof took
-137 s.
+132 s, and ``tx_credit`` took the longest.
 
 Three deliberate faults were planted, each in a copy of the queue, and the proof was run on each
 once by hand (not part of ``make formal``). They are test bugs, not switches in the design.
