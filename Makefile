@@ -129,16 +129,86 @@ PNR_UNITS ?= lmg_crc lmg_replay
 ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/syn
 
-.PHONY: synth synth-units synth-parts pnr
+.PHONY: synth synth-units synth-parts pnr FORCE
 
-# Full-size synthesis and timing
-synth: synth-lmg_tile
+# Full-size synthesis and timing of the tile, bottom-up
+synth: synth-bottom-up-lmg_tile
 synth-units: $(addprefix synth-,$(SYN_UNITS))
 synth-parts: $(addprefix synth-,$(SYN_PARTS))
 synth-%:
 	$(ORFS) DESIGN_NAME=$* synth
 	$(ORFS) DESIGN_NAME=$* RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run
 	python3 syn/check_timing.py $* $(BUILD)/syn/reports/asap7/$*/$(or $(FLOW_VARIANT),base)/synth_timing.rpt
+
+# Bottom-up synthesis. Every leaf is synthesized flat on its own, the glue above the leaves
+# with the leaves as black boxes, and the joined netlist is timed. A leaf with other than
+# default parameters is written module/variant and gets its top parameters from
+# SYN_PARAMS_module/variant. When a module has several leaves, SYN_INSTANCES_leaf names the
+# instances of each, so that a new instance fails the glue run instead of taking a wrong
+# netlist.
+SYN_LEAVES_lmg_tile   ?= lmg_tx_pack lmg_replay lmg_crc lmg_crc/check lmg_fec lmg_fec/decode \
+                         lmg_phy_adapt lmg_lsm lmg_rx_order lmg_red_lane lmg_red_regs \
+                         lmg_red_ctx_table lmg_red_gate lmg_red_stage_ram lmg_red_out lmg_regs \
+                         lmg_apb_bridge
+SYN_LEAVES_lmg_replay ?= lmg_replay_nak_queue
+SYN_PARAMS_lmg_crc/check     := Check 1
+SYN_PARAMS_lmg_fec/decode    := Decode 1
+SYN_INSTANCES_lmg_crc        := u_crc_gen
+SYN_INSTANCES_lmg_crc/check  := u_crc_chk
+SYN_INSTANCES_lmg_fec        := u_fec_enc
+SYN_INSTANCES_lmg_fec/decode := u_fec_dec
+# Leaf runs at once, each with NUM_CORES threads
+SYN_LEAF_JOBS ?= 2
+
+SYN_RESULTS   = $(abspath $(BUILD))/syn/results/asap7
+SYN_LEAF_DIR  = $(abspath $(BUILD))/syn/leaves
+SYN_GLUE_DIR  = $(abspath $(BUILD))/syn/glue
+leaf_module   = $(firstword $(subst /, ,$(1)))
+leaf_variant  = $(or $(word 2,$(subst /, ,$(1))),base)
+leaf_name     = $(subst /,_,$(1))
+leaf_netlists = $(foreach l,$(SYN_LEAVES_$(1)),$(SYN_LEAF_DIR)/$(call leaf_name,$(l)).v)
+leaf_table    = $(foreach l,$(SYN_LEAVES_$(1)),$(call leaf_name,$(l)) $(call leaf_module,$(l)) \
+                  {$(SYN_INSTANCES_$(l))})
+
+# One leaf, renamed after the leaf and copied only when it changed, so that the glue and the
+# join run again only then
+define leaf_rule
+$(SYN_LEAF_DIR)/$(call leaf_name,$(1)).v: FORCE
+	@echo "synth: leaf $(1)"
+	$(ORFS) DESIGN_NAME=$(call leaf_module,$(1)) FLOW_VARIANT=$(call leaf_variant,$(1)) \
+	  VERILOG_TOP_PARAMS='$(SYN_PARAMS_$(1))' \
+	  $(SYN_RESULTS)/$(call leaf_module,$(1))/$(call leaf_variant,$(1))/1_2_yosys.v
+	@mkdir -p $(SYN_LEAF_DIR)
+	sed 's/^module $(call leaf_module,$(1))(/module $(call leaf_name,$(1))(/' \
+	  $(SYN_RESULTS)/$(call leaf_module,$(1))/$(call leaf_variant,$(1))/1_2_yosys.v > $$@.new
+	@test "$$$$(grep -c '^module ' $$@.new)" = 1 && grep -q '^module $(call leaf_name,$(1))(' $$@.new \
+	  || { echo "synth: leaf $(1) is not one module named $(call leaf_name,$(1))"; exit 1; }
+	@cmp -s $$@.new $$@ && rm $$@.new || mv $$@.new $$@
+endef
+SYN_BOTTOM_UP := $(patsubst SYN_LEAVES_%,%,$(filter SYN_LEAVES_%,$(.VARIABLES)))
+$(foreach l,$(sort $(foreach d,$(SYN_BOTTOM_UP),$(SYN_LEAVES_$(d)))),$(eval $(call leaf_rule,$(l))))
+
+# Glue with the leaves as black boxes, then the joined netlist and its timing
+define bottom_up_rule
+$(SYN_GLUE_DIR)/$(1).v: $(call leaf_netlists,$(1)) $(wildcard rtl/*.sv) syn/leaves.tcl
+	@echo "synth: glue of $(1)"
+	rm -f $(SYN_RESULTS)/$(1)/glue/1_1_yosys_canonicalize.rtlil
+	$(ORFS) DESIGN_NAME=$(1) FLOW_VARIANT=glue SYNTH_HIERARCHICAL=0 \
+	  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/leaves.tcl LMG_LEAF_DIR=$(SYN_LEAF_DIR) \
+	  LMG_LEAVES='$(call leaf_table,$(1))' $(SYN_RESULTS)/$(1)/glue/1_2_yosys.v
+	@mkdir -p $(SYN_GLUE_DIR)
+	cp $(SYN_RESULTS)/$(1)/glue/1_2_yosys.v $$@
+
+.PHONY: synth-bottom-up-$(1)
+synth-bottom-up-$(1):
+	@$(MAKE) --no-print-directory -j$(SYN_LEAF_JOBS) $(SYN_GLUE_DIR)/$(1).v
+	@echo "synth: joining $(1)"
+	$(ORFS) DESIGN_NAME=$(1) FLOW_VARIANT=bottom_up \
+	  SYNTH_NETLIST_FILES='$(SYN_GLUE_DIR)/$(1).v $(call leaf_netlists,$(1))' synth
+	$(ORFS) DESIGN_NAME=$(1) FLOW_VARIANT=bottom_up RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run
+	python3 syn/check_timing.py $(1) $(BUILD)/syn/reports/asap7/$(1)/bottom_up/synth_timing.rpt
+endef
+$(foreach d,$(SYN_BOTTOM_UP),$(eval $(call bottom_up_rule,$(d))))
 
 # Layout per unit, then setup, hold and router DRC at both corners
 pnr: $(addprefix pnr-,$(PNR_UNITS))

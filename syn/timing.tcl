@@ -87,6 +87,8 @@ if {$design eq "lmg_tile"} {
     lmg_red_gate       u_gate \
     lmg_red_stage_ram  g_port.u_stage_ram \
   ]
+} elseif {$design eq "lmg_replay" && $::env(FLOW_VARIANT) eq "bottom_up"} {
+  set units [list lmg_replay_nak_queue u_nak_queue]
 } else {
   set units {}
 }
