@@ -82,6 +82,53 @@ BC (fast)    RVT, FF        0.77 V   25 C         Setup and hold
 
 The fakeram macros have one timing model, which is used at both corners.
 
+Bottom-up run of the tile
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tile is too large for one synthesis run on a shared machine, so ``make synth`` builds it
+bottom-up, as ``make synth-bottom-up-DESIGN`` does for any design that has a leaf list. Each
+leaf is synthesized flat on its own by the same flow as ``make synth-UNIT``, once per parameter
+set. The logic above the leaves (the glue) is then synthesized flat with every leaf as a black
+box, and the netlists are joined and timed by ``syn/timing.tcl`` at both corners.
+``syn/check_timing.py`` checks the report as after any other run. The unit table of the tile
+lists the same units as before. A flat leaf netlist keeps the instance names of its registers,
+so the worst path of every part of a leaf is found, but the cells that synthesis named afresh
+are counted under the leaf and not under its parts. The single run of the whole tile is still there as ``make synth-lmg_tile``.
+
+=================================== ===========================================================
+Step                                Result in ``build/syn/``
+=================================== ===========================================================
+Leaf ``MODULE`` or ``MODULE/VARIANT`` ``leaves/MODULE.v`` or ``leaves/MODULE_VARIANT.v``, with
+                                    the module renamed to the file name
+Glue                                ``glue/DESIGN.v``
+Join and timing                     ``reports/asap7/DESIGN/bottom_up/synth_timing.rpt``
+=================================== ===========================================================
+
+The leaves of a design are listed in ``SYN_LEAVES_DESIGN`` in the ``Makefile``. A leaf with
+other than default parameters is written ``MODULE/VARIANT``, and ``SYN_PARAMS_MODULE/VARIANT``
+gives its top parameters (``lmg_crc/check`` is ``Check 1`` and ``lmg_fec/decode`` is ``Decode
+1``). Its run uses the flow variant of the same name, so it is the run of ``make synth-lmg_crc
+FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"``, and a netlist that is already there is
+reused. A leaf is synthesized once however many instances it has. The 96 lanes of the reduction
+ALU, for example, cost one run of ``lmg_red_lane``. ``SYN_LEAF_JOBS`` (2) leaf runs go at once.
+
+The slang front end cannot black-box a module that has a type parameter (``lmg_tx_pack`` and
+``lmg_rx_order`` have them), so the flow's ``SYNTH_BLACKBOXES`` is not used. Instead the glue
+run elaborates the whole design, and ``syn/leaves.tcl``, which the flow runs after elaboration
+(``SYNTH_CANONICALIZE_TCL``), reads the ports of each leaf netlist and points every elaborated
+copy of a leaf at the netlist of its parameter set. The elaborated bodies are dropped before
+synthesis. Elaboration gives each copy a module of its own, named after its instance path, and
+carries no parameter values, so the parameter set is found from the instance name. Where a
+module has more than one leaf, ``SYN_INSTANCES_LEAF`` lists the instances of each
+(``u_crc_gen`` and ``u_crc_chk``, ``u_fec_enc`` and ``u_fec_dec``). The glue run fails when an
+instance is in no list, when a leaf has no instance, or when a leaf port is missing or differs
+in width from the instance. Note that the lists name instances, not parameter values, so you
+must update them when you change the parameters of an instance.
+
+The joined netlist has the same pessimism as a hierarchical run, because synthesis does not
+optimize across a leaf boundary and a constant on a leaf input (such as ``check_enable`` of
+``lmg_rx_order``) is not propagated into the leaf.
+
 Constraints
 -----------
 

@@ -67,8 +67,11 @@ checks line and branch coverage of each build and the cover points of the test p
 proof runs as twelve tasks in parallel. In the last `make formal` run all five passed in 565 s,
 132 s of it for the NAK queue, on an eight-core machine shared with other jobs. `make mutants`
 plants each of the deliberate test bugs of `dv/mutants/mutants.tsv` in its own copy of the RTL
-and checks that its unit test catches it. `make model` runs the protocol models with rumur, and
-`make synth` and `make pnr` run the ASAP7 flow, all three outside CI. `.ci/run` installs what the checks need and runs the test command.
+and checks that its unit test catches it. `make model` runs the protocol models with rumur,
+`make synth` synthesizes the tile on ASAP7 bottom-up (each large unit on its own, then the logic
+above them with the units as black boxes) and times the joined netlist at both corners, and
+`make pnr` lays out single units, all three outside CI. `.ci/run` installs what the checks need
+and runs the test command.
 
 The security build's testbench is the longest build, so CI starts it first and runs lint,
 the proofs, elaboration, the unit builds, the other two top-level builds, their tests and the
@@ -130,7 +133,7 @@ build. See `doc/known_issues.rst` for what is not met.
 | Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,524 flits, 181 destroyed) | none over 20,000 flits (20,233 flits, 20 destroyed), the full size not run | `make test` (`gbn_1e3`) |
 | Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
 | Reduction results across two error seeds | bit-identical | identical (1,024 results) | identical | `make test` (`red_error_seeds`) |
-| Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | not measured (run stopped at 9.3 GB in technology mapping) | not run | `make synth` |
+| Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | not measured (the single run of the tile, `make synth-lmg_tile`, stopped at 9.3 GB in technology mapping, and the bottom-up run not made) | not run | `make synth` |
 | The same, per unit run alone (worst of `lmg_tx_pack`, `lmg_replay`, `lmg_fec` decoder, `lmg_crc` checker, `lmg_phy_adapt`, `lmg_red_out`, `lmg_rx_order`) | at least 0 ps | -605.1 ps (`lmg_rx_order`, TNS -43,494.5 ps), missed, measured before the whole-flit unpacker; the others 96.5 ps or more, see `doc/synthesis.rst` | not run | `make synth-UNIT` |
 | The same, parts of units too large to run whole (`lmg_red_lane`, `lmg_sec_aes_pipe`) | at least 0 ps | 242.3 ps (`lmg_red_lane`) | 330.8 ps (`lmg_sec_aes_pipe`) | `make synth-UNIT` |
 | The same, `lmg_red_ctx`, `lmg_red_gate`, `lmg_red_alu` and `lmg_sec` | at least 0 ps | not measured: `lmg_red_ctx` not finished (over 35 minutes in ABC) and not run again, `lmg_red_gate` alone synthesized but its timing did not finish (33,041 input port bits), `lmg_red_alu` ended at 12.4 GB, see `doc/synthesis.rst` | `lmg_sec` not finished (ended at 7.1 GB), `lmg_sec_ghash` not finished (stopped after 8 minutes in ABC) | `make synth-UNIT` |
