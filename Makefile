@@ -150,7 +150,8 @@ SYN_LEAVES_lmg_tile   ?= lmg_tx_pack lmg_replay lmg_crc lmg_crc/check lmg_fec lm
                          lmg_phy_adapt lmg_lsm lmg_rx_order lmg_red_lane lmg_red_regs \
                          lmg_red_ctx_table lmg_red_gate lmg_red_stage_ram lmg_red_out lmg_regs \
                          lmg_apb_bridge
-SYN_LEAVES_lmg_replay ?= lmg_replay_nak_queue
+SYN_LEAVES_lmg_replay  ?= lmg_replay_nak_queue
+SYN_LEAVES_lmg_red_alu ?= lmg_red_lane
 SYN_PARAMS_lmg_crc/check     := Check 1
 SYN_PARAMS_lmg_fec/decode    := Decode 1
 SYN_INSTANCES_lmg_crc        := u_crc_gen

@@ -89,6 +89,8 @@ if {$design eq "lmg_tile"} {
   ]
 } elseif {$design eq "lmg_replay" && $::env(FLOW_VARIANT) eq "bottom_up"} {
   set units [list lmg_replay_nak_queue u_nak_queue]
+} elseif {$design eq "lmg_red_alu" && $::env(FLOW_VARIANT) eq "bottom_up"} {
+  set units [list lmg_red_lane g_stage.u_stage.g_lane.u_lane]
 } else {
   set units {}
 }
