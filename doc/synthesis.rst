@@ -129,6 +129,23 @@ The joined netlist has the same pessimism as a hierarchical run, because synthes
 optimize across a leaf boundary and a constant on a leaf input (such as ``check_enable`` of
 ``lmg_rx_order``) is not propagated into the leaf.
 
+``lmg_replay`` with ``lmg_replay_nak_queue`` as its leaf (``make synth-bottom-up-lmg_replay``)
+checks the method against the two runs of the results below. Its worst path at WC runs from
+the input ``rx_ctl`` through the glue into the NAK queue to its ``entry_q``, as in the
+hierarchical run, and the figures come close to those of the hierarchical run. The whole run
+took about one minute of processor time and peaked at 0.3 GB.
+
+=============================== ======= ========== ========== ========== ==========
+``lmg_replay`` run              Cells   Area (um2) Setup WC   TNS WC     Setup BC
+=============================== ======= ========== ========== ========== ==========
+Flat                            14,217  24,587     96.5       0          643.8
+Hierarchical                    14,404  24,582     -446.0     -41,490.6  537.3
+Bottom-up                       14,074  24,595     -373.0     -33,828.4  576.0
+=============================== ======= ========== ========== ========== ==========
+
+Of the bottom-up cells, 2,782 are in the NAK queue and 11,292 (with the 8 macros) in the
+glue.
+
 Constraints
 -----------
 
