@@ -92,17 +92,18 @@ set. The logic above the leaves (the glue) is then synthesized flat with every l
 box, and the netlists are joined and timed by ``syn/timing.tcl`` at both corners.
 ``syn/check_timing.py`` checks the report as after any other run. The unit table of the tile
 lists the same units as before. A flat leaf netlist keeps the instance names of its registers,
-so the worst path of every part of a leaf is found, but the cells that synthesis named afresh
-are counted under the leaf and not under its parts. The single run of the whole tile is still there as ``make synth-lmg_tile``.
+so the worst path of every part of a leaf is found, but the logic cells that synthesis names
+itself are counted under the leaf and not under its parts. The single run of the whole tile is
+still there as ``make synth-lmg_tile``.
 
-=================================== ===========================================================
-Step                                Result in ``build/syn/``
-=================================== ===========================================================
+===================================== =========================================================
+Step                                  Result in ``build/syn/``
+===================================== =========================================================
 Leaf ``MODULE`` or ``MODULE/VARIANT`` ``leaves/MODULE.v`` or ``leaves/MODULE_VARIANT.v``, with
-                                    the module renamed to the file name
-Glue                                ``glue/DESIGN.v``
-Join and timing                     ``reports/asap7/DESIGN/bottom_up/synth_timing.rpt``
-=================================== ===========================================================
+                                      the module renamed to the file name
+Glue                                  ``glue/DESIGN.v``
+Join and timing                       ``reports/asap7/DESIGN/bottom_up/synth_timing.rpt``
+===================================== =========================================================
 
 The leaves of a design are listed in ``SYN_LEAVES_DESIGN`` in the ``Makefile``. A leaf with
 other than default parameters is written ``MODULE/VARIANT``, and ``SYN_PARAMS_MODULE/VARIANT``
@@ -130,21 +131,46 @@ optimize across a leaf boundary and a constant on a leaf input (such as ``check_
 ``lmg_rx_order``) is not propagated into the leaf.
 
 ``lmg_replay`` with ``lmg_replay_nak_queue`` as its leaf (``make synth-bottom-up-lmg_replay``)
-checks the method against the two runs of the results below. Its worst path at WC runs from
-the input ``rx_ctl`` through the glue into the NAK queue to its ``entry_q``, as in the
-hierarchical run, and the figures come close to those of the hierarchical run. The whole run
-took about one minute of processor time and peaked at 0.3 GB.
+checks the method against the flat and hierarchical runs of the same RTL (``make
+synth-lmg_replay`` and ``make synth-lmg_replay SYNTH_HIERARCHICAL=1 FLOW_VARIANT=hier``). All
+three netlists hold the same 2,618 flip-flops. The bottom-up worst path at WC runs from the
+input ``rx_ctl`` through the glue into the NAK queue to its ``entry_q``, as in the hierarchical
+run, and its slack is close to that of the hierarchical run. The whole run took about one minute
+of processor time and peaked at 0.3 GB. Note that the flat and hierarchical figures here differ
+from those under Results, which were measured on an earlier RTL.
 
 =============================== ======= ========== ========== ========== ==========
 ``lmg_replay`` run              Cells   Area (um2) Setup WC   TNS WC     Setup BC
 =============================== ======= ========== ========== ========== ==========
-Flat                            14,217  24,587     96.5       0          643.8
-Hierarchical                    14,404  24,582     -446.0     -41,490.6  537.3
+Flat                            15,092  24,626     -150.7     -1,205.6   678.1
+Hierarchical                    15,110  24,646     -390.6     -32,219.5  565.6
 Bottom-up                       14,074  24,595     -373.0     -33,828.4  576.0
 =============================== ======= ========== ========== ========== ==========
 
 Of the bottom-up cells, 2,782 are in the NAK queue and 11,292 (with the 8 macros) in the
 glue.
+
+``lmg_red_alu``, which was stopped at 12.4 GB as one run, goes through bottom-up with
+``lmg_red_lane`` as its only leaf (``make synth-bottom-up-lmg_red_alu``). The lane is
+synthesized once and placed 96 times, and the glue is the operand and result selection of the
+three stages. The run took under 6 minutes. Its largest recorded peak was 2.0 GB, when the
+joined netlist was read into the database, and the peak of the timing step itself was not
+recorded.
+
+=============================== ======= ========== ========== ========== ==========
+``lmg_red_alu`` run             Cells   Area (um2) Setup WC   TNS WC     Setup BC
+=============================== ======= ========== ========== ========== ==========
+Bottom-up                       776,117 103,955    -94.4      -16,204.8  727.5
+=============================== ======= ========== ========== ========== ==========
+
+The 96 lanes hold 724,704 cells (96 times the 7,549 of the lane run) and 90,292 um2, and their
+worst slack is the -94.4 ps above. The glue holds 51,413 cells and 13,663 um2, and its worst
+slack is 992.3 ps.
+
+The worst path at WC starts at the input ``alu_req`` and ends at ``u_word.high_q1`` of the
+integer lane. The input bit drives 129 pins without a buffer, which adds 257 ps on the net and a
+slow edge at the first gate. Synthesis does not buffer such a net, because the flow repairs
+fanout only at placement. The lane run alone has 242.3 ps on a path of the same shape.
 
 Constraints
 -----------
