@@ -172,6 +172,14 @@ integer lane. The input bit drives 129 pins without a buffer, which adds 257 ps 
 slow edge at the first gate. Synthesis does not buffer such a net, because the flow repairs
 fanout only at placement. The lane run alone has 242.3 ps on a path of the same shape.
 
+``make synth`` has not been run on the tile, and as it stands its glue run does not fit in
+4 GB. The glue run elaborates the body of every leaf before it drops it, and an elaboration of
+the whole tile with the options of the flow passed 5.2 GB in the slang front end within 25
+seconds, where it was stopped. The front end can black-box a leaf that has no type parameter
+without elaborating it (``SYNTH_BLACKBOXES``), and it then gives each black-box cell its
+parameter values, so that the variant could be chosen by value. The glue run does not do this
+yet.
+
 Constraints
 -----------
 
