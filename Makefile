@@ -142,22 +142,19 @@ synth-%:
 
 # Bottom-up synthesis. Every leaf is synthesized flat on its own, the glue above the leaves
 # with the leaves as black boxes, and the joined netlist is timed. A leaf with other than
-# default parameters is written module/variant and gets its top parameters from
-# SYN_PARAMS_module/variant. When a module has several leaves, SYN_INSTANCES_leaf names the
-# instances of each, so that a new instance fails the glue run instead of taking a wrong
-# netlist.
-SYN_LEAVES_lmg_tile   ?= lmg_tx_pack lmg_replay lmg_crc lmg_crc/check lmg_fec lmg_fec/decode \
-                         lmg_phy_adapt lmg_lsm lmg_rx_order lmg_red_lane lmg_red_regs \
-                         lmg_red_ctx_table lmg_red_gate lmg_red_stage_ram lmg_red_out lmg_regs \
-                         lmg_apb_bridge
+# default parameters is written module/variant. SYN_PARAMS_leaf gives the top parameters of
+# its run, and the glue binds each instance to the leaf whose parameters it has, so every leaf
+# of a module with several leaves names the parameters that tell them apart.
+SYN_LEAVES_lmg_tile    ?= lmg_tx_pack lmg_replay lmg_crc lmg_crc/check lmg_fec lmg_fec/decode \
+                          lmg_phy_adapt lmg_lsm lmg_rx_order lmg_red_lane lmg_red_regs \
+                          lmg_red_ctx_table lmg_red_gate lmg_red_stage_ram lmg_red_out lmg_regs \
+                          lmg_apb_bridge
 SYN_LEAVES_lmg_replay  ?= lmg_replay_nak_queue
 SYN_LEAVES_lmg_red_alu ?= lmg_red_lane
-SYN_PARAMS_lmg_crc/check     := Check 1
-SYN_PARAMS_lmg_fec/decode    := Decode 1
-SYN_INSTANCES_lmg_crc        := u_crc_gen
-SYN_INSTANCES_lmg_crc/check  := u_crc_chk
-SYN_INSTANCES_lmg_fec        := u_fec_enc
-SYN_INSTANCES_lmg_fec/decode := u_fec_dec
+SYN_PARAMS_lmg_crc        := Check 0
+SYN_PARAMS_lmg_crc/check  := Check 1
+SYN_PARAMS_lmg_fec        := Decode 0
+SYN_PARAMS_lmg_fec/decode := Decode 1
 # Leaf runs at once, each with NUM_CORES threads
 SYN_LEAF_JOBS ?= 2
 
@@ -169,7 +166,10 @@ leaf_variant  = $(or $(word 2,$(subst /, ,$(1))),base)
 leaf_name     = $(subst /,_,$(1))
 leaf_netlists = $(foreach l,$(SYN_LEAVES_$(1)),$(SYN_LEAF_DIR)/$(call leaf_name,$(l)).v)
 leaf_table    = $(foreach l,$(SYN_LEAVES_$(1)),$(call leaf_name,$(l)) $(call leaf_module,$(l)) \
-                  {$(SYN_INSTANCES_$(l))})
+                  {$(SYN_PARAMS_$(l))})
+# Leaf modules without type parameters, which the front end can leave unelaborated
+leaf_boxes    = $(sort $(foreach l,$(SYN_LEAVES_$(1)),$(if $(shell grep -l 'parameter type' \
+                  rtl/$(call leaf_module,$(l)).sv),,$(call leaf_module,$(l)))))
 
 # One leaf, renamed after the leaf and copied only when it changed, so that the glue and the
 # join run again only then
@@ -195,6 +195,7 @@ $(SYN_GLUE_DIR)/$(1).v: $(call leaf_netlists,$(1)) $(wildcard rtl/*.sv) syn/leav
 	@echo "synth: glue of $(1)"
 	rm -f $(SYN_RESULTS)/$(1)/glue/1_1_yosys_canonicalize.rtlil
 	$(ORFS) DESIGN_NAME=$(1) FLOW_VARIANT=glue SYNTH_HIERARCHICAL=0 \
+	  SYNTH_BLACKBOXES='$(call leaf_boxes,$(1))' \
 	  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/leaves.tcl LMG_LEAF_DIR=$(SYN_LEAF_DIR) \
 	  LMG_LEAVES='$(call leaf_table,$(1))' $(SYN_RESULTS)/$(1)/glue/1_2_yosys.v
 	@mkdir -p $(SYN_GLUE_DIR)
