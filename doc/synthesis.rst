@@ -106,25 +106,25 @@ Join and timing                       ``reports/asap7/DESIGN/bottom_up/synth_tim
 ===================================== =========================================================
 
 The leaves of a design are listed in ``SYN_LEAVES_DESIGN`` in the ``Makefile``. A leaf with
-other than default parameters is written ``MODULE/VARIANT``, and ``SYN_PARAMS_MODULE/VARIANT``
-gives its top parameters (``lmg_crc/check`` is ``Check 1`` and ``lmg_fec/decode`` is ``Decode
+other than default parameters is written ``MODULE/VARIANT``, and ``SYN_PARAMS_LEAF`` gives the
+top parameters of its run (``lmg_crc/check`` is ``Check 1`` and ``lmg_fec/decode`` is ``Decode
 1``). Its run uses the flow variant of the same name, so it is the run of ``make synth-lmg_crc
 FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"``, and a netlist that is already there is
 reused. A leaf is synthesized once however many instances it has. The 96 lanes of the reduction
 ALU, for example, cost one run of ``lmg_red_lane``. ``SYN_LEAF_JOBS`` (2) leaf runs go at once.
 
-The slang front end cannot black-box a module that has a type parameter (``lmg_tx_pack`` and
-``lmg_rx_order`` have them), so the flow's ``SYNTH_BLACKBOXES`` is not used. Instead the glue
-run elaborates the whole design, and ``syn/leaves.tcl``, which the flow runs after elaboration
-(``SYNTH_CANONICALIZE_TCL``), reads the ports of each leaf netlist and points every elaborated
-copy of a leaf at the netlist of its parameter set. The elaborated bodies are dropped before
-synthesis. Elaboration gives each copy a module of its own, named after its instance path, and
-carries no parameter values, so the parameter set is found from the instance name. Where a
-module has more than one leaf, ``SYN_INSTANCES_LEAF`` lists the instances of each
-(``u_crc_gen`` and ``u_crc_chk``, ``u_fec_enc`` and ``u_fec_dec``). The glue run fails when an
-instance is in no list, when a leaf has no instance, or when a leaf port is missing or differs
-in width from the instance. Note that the lists name instances, not parameter values, so you
-must update them when you change the parameters of an instance.
+The glue run gives every leaf module without a type parameter to the front end as a black box
+(``SYNTH_BLACKBOXES``), so that its body is never elaborated. Each black-box instance keeps its
+parameter values, and ``syn/leaves.tcl``, which the flow runs after elaboration
+(``SYNTH_CANONICALIZE_TCL``), binds it to the leaf whose ``SYN_PARAMS_LEAF`` it matches. Every
+leaf of a module with more than one leaf must therefore name the parameters that tell them
+apart (``lmg_crc`` is ``Check 0`` and ``lmg_fec`` is ``Decode 0``). The slang front end cannot
+black-box a module that has a type parameter (``lmg_tx_pack``, ``lmg_rx_order`` and
+``lmg_apb_bridge``). Such a module is elaborated, its copies carry no parameter values, and it
+may have only one leaf. The script then reads the ports of each leaf netlist in place of the
+black box, and the elaborated bodies are dropped before synthesis. The glue run fails when an
+instance matches no leaf or more than one, when a leaf has no instance, or when a leaf port is
+missing or differs in width from the instance.
 
 The joined netlist has the same pessimism as a hierarchical run, because synthesis does not
 optimize across a leaf boundary and a constant on a leaf input (such as ``check_enable`` of
@@ -172,13 +172,11 @@ integer lane. The input bit drives 129 pins without a buffer, which adds 257 ps 
 slow edge at the first gate. Synthesis does not buffer such a net, because the flow repairs
 fanout only at placement. The lane run alone has 242.3 ps on a path of the same shape.
 
-``make synth`` has not been run on the tile, and as it stands its glue run does not fit in
-4 GB. The glue run elaborates the body of every leaf before it drops it, and an elaboration of
-the whole tile with the options of the flow passed 5.2 GB in the slang front end within 25
-seconds, where it was stopped. The front end can black-box a leaf that has no type parameter
-without elaborating it (``SYNTH_BLACKBOXES``), and it then gives each black-box cell its
-parameter values, so that the variant could be chosen by value. The glue run does not do this
-yet.
+``make synth`` has not been run on the tile, and its glue run does not fit in 4 GB. Even with
+every leaf that can be a black box left unelaborated, an elaboration of the whole tile with the
+options of the flow reached 4.0 GB in the slang front end within 15 seconds, where it was
+stopped. With every leaf elaborated it reached 5.2 GB within 25 seconds. The peak of a complete
+elaboration of the tile is not known.
 
 Constraints
 -----------
