@@ -153,9 +153,9 @@ glue.
 ``lmg_red_alu``, which was stopped at 12.4 GB as one run, goes through bottom-up with
 ``lmg_red_lane`` as its only leaf (``make synth-bottom-up-lmg_red_alu``). The lane is
 synthesized once and placed 96 times, and the glue is the operand and result selection of the
-three stages. The run took under 6 minutes. Its largest recorded peak was 2.0 GB, when the
-joined netlist was read into the database, and the peak of the timing step itself was not
-recorded.
+three stages. The run took under 6 minutes. Yosys peaked at 0.27 GB, reading the joined
+netlist into the database at 2.0 GB, and the timing step at 3.9 GB (the largest process,
+sampled every 3 seconds).
 
 =============================== ======= ========== ========== ========== ==========
 ``lmg_red_alu`` run             Cells   Area (um2) Setup WC   TNS WC     Setup BC
@@ -172,11 +172,14 @@ integer lane. The input bit drives 129 pins without a buffer, which adds 257 ps 
 slow edge at the first gate. Synthesis does not buffer such a net, because the flow repairs
 fanout only at placement. The lane run alone has 242.3 ps on a path of the same shape.
 
-``make synth`` has not been run on the tile, and its glue run does not fit in 4 GB. Even with
-every leaf that can be a black box left unelaborated, an elaboration of the whole tile with the
-options of the flow reached 4.0 GB in the slang front end within 15 seconds, where it was
-stopped. With every leaf elaborated it reached 5.2 GB within 25 seconds. The peak of a complete
-elaboration of the tile is not known.
+``make synth`` has not been run on the tile. Its glue elaboration is small: an elaboration of
+the whole tile with the options of the glue run (a Yosys run outside make) peaked at 0.56 GB,
+and ``syn/leaves.tcl`` then bound all 142 leaf instances, with port-only stand-ins for the
+leaf netlists. The timing step is the limit. It took 3.9 GB for the 776,117 cells of
+``lmg_red_alu``, and the joined tile will hold at least 5.3 million cells (four ports of about
+1.1 million, the reduction ALU and the context units). At the same rate, the timing step of the
+tile needs about 27 GB, which is more than this machine has. To time the tile here, each leaf
+must be replaced by a timing model of its boundary.
 
 Constraints
 -----------
