@@ -137,7 +137,7 @@ three netlists hold the same 2,618 flip-flops. The bottom-up worst path at WC ru
 input ``rx_ctl`` through the glue into the NAK queue to its ``entry_q``, as in the hierarchical
 run, and its slack is close to that of the hierarchical run. The whole run took about one minute
 of processor time and peaked at 0.3 GB. Note that the flat and hierarchical figures here differ
-from those under Results, which were measured on an earlier RTL.
+from those under Results, which came from an earlier run of the same commands.
 
 =============================== ======= ========== ========== ========== ==========
 ``lmg_replay`` run              Cells   Area (um2) Setup WC   TNS WC     Setup BC
