@@ -271,6 +271,7 @@ Unit (make target)              Cells   Macros Area (um2) Setup WC   TNS WC     
 ``lmg_red_lane``                7,549   0      941        242.3      0          873.6
 ``lmg_rx_order``                634,222 44     192,332    -605.1     -43,494.5  462.8
 ``lmg_sec_aes_pipe``            140,753 0      15,108     330.8      0          915.2
+``lmg_sec_ghash``               310,237 0      38,989     878.6      0          1,184.0
 =============================== ======= ====== ========== ========== ========== ==========
 
 The decoder and checker were run with ``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"``
@@ -292,10 +293,14 @@ Unit                            Worst setup path at WC
 ``lmg_rx_order``                Input ``plain_valid`` through 47 cells to ``u_unpack.out_done``
 ``lmg_sec_aes_pipe``            Input ``in_slot`` through the key select, whitening, the
                                 first round and the S-boxes of the second round (23 cells)
+``lmg_sec_ghash``               ``g_mul[4].u_mul.partial_q`` through the slice alignment, the
+                                reduction and the sum of the eight products to output ``hash``
+                                (9 cells)
 =============================== ===============================================================
 
-Every worst path above starts at a port and so carries the 30 % input delay (625 ps). In the
-tile these paths start at a register.
+Every worst path above except that of ``lmg_sec_ghash`` starts at a port and so carries the
+30 % input delay (625 ps). In the tile these paths start at a register. The worst path of
+``lmg_sec_ghash`` ends at a port and carries the 30 % output delay instead.
 
 ``lmg_red_lane`` is one 32-bit lane of the reduction ALU (an FP32 adder, two BF16 adders and
 the integer lane, all five stages deep). ``lmg_red_alu`` holds 96 of them in three stages, and
@@ -310,6 +315,12 @@ in front of it behind the table lookup, so 13 of the 14 stage registers sit afte
 of the next round (their names end in ``u_sbox.out_byte``). A stage of the netlist is
 therefore MixColumns and the key of one round followed by the S-boxes of the next. The run
 took 12 minutes and peaked at 1.0 GB.
+
+``lmg_sec_ghash`` holds the eight GHASH multipliers of one half. Each multiplier registers
+four carry-less slice products in its first stage, and the second stage aligns and reduces
+them. The worst path runs from a slice product register through that second stage and the sum
+of the eight products to ``hash``. The paths from the inputs through the power select into the
+first stage have more slack. The run took 16 minutes (14 of them in ABC mapping) and peaked at 1.2 GB.
 
 ``lmg_rx_order`` misses at WC by 605.1 ps. The five worst end points are bits of
 ``u_unpack.out_done``, all reached from the input ``plain_valid``, and the total negative
@@ -337,10 +348,6 @@ The following runs were not made or did not finish:
   (more than 100 passes), where the S-box tables are turned into logic. It has not been run
   whole again. Its AES rounds are measured through ``lmg_sec_aes_pipe`` above. The key
   schedule, the tag compare and the paths between the halves have no figure.
-- ``lmg_sec_ghash`` (``make synth-lmg_sec_ghash``, the eight GHASH multipliers of one half)
-  did not finish. It was stopped after 8 minutes, 7 of them in ABC mapping of 271,570 gates,
-  because the time set aside for synthesis had run out. The GHASH multiplier stages therefore
-  have no figure.
 - ``lmg_red_alu`` was ended by a signal from outside the flow in technology mapping, at a
   12.4 GB peak. It has not been run again. ``lmg_red_lane`` above was measured instead, and
   ``lmg_red_stage`` (32 lanes and the result select) has not been run.
