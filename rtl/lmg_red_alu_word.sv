@@ -51,6 +51,9 @@ module lmg_red_alu_word
   logic [ HalfWidth:0] low;
   logic                carry_mid;
   logic [ HalfWidth:0] high;
+  logic [ HalfWidth:0] high_carry_clear;
+  logic [ HalfWidth:0] high_carry_set;
+  logic [HalfWidth+1:0] high_carry_sum;
 
   assign compare = op != OpSum;
   assign split = compare && (fmt == FmtBf16);
@@ -58,7 +61,17 @@ module lmg_red_alu_word
   assign operand_b = compare ? ~order_key(b, fmt) : b;
   assign low = {1'b0, operand_a[15:0]} + {1'b0, operand_b[15:0]} + (HalfWidth + 1)'(compare);
   assign carry_mid = split ? 1'b1 : low[HalfWidth];
-  assign high = {1'b0, operand_a[31:16]} + {1'b0, operand_b[31:16]} + (HalfWidth + 1)'(carry_mid);
+
+  // Form the high half for both carries and select late, because a carry rippled from the
+  // low adder missed the clock in a 32-lane stage. The set carry enters as a low bit of one
+  // adder, so that synthesis does not chain an incrementer behind the clear sum.
+  assign high_carry_clear = {1'b0, operand_a[31:16]} + {1'b0, operand_b[31:16]};
+  assign high_carry_sum = {1'b0, operand_a[31:16], 1'b1} + {1'b0, operand_b[31:16], 1'b1};
+  assign high_carry_set = high_carry_sum[HalfWidth+1:1];
+  assign high = carry_mid ? high_carry_set : high_carry_clear;
+
+  logic unused_carry_bit;
+  assign unused_carry_bit = high_carry_sum[0];
 
   // Predict both half residues from the operands
   logic [1:0] residue_a_low;
