@@ -26,6 +26,11 @@ Missed targets and failing tests
   24.4 flits on average and 256 at most, the sender was window-full for 151 cycles and the
   reorder head waited on a hole for 5,801. No message waited for credit, and ``m_axis`` was idle
   with a complete message for 94 cycles.
+* ``lmg_red_stage`` misses setup at the slow corner by 19.9 ps after synthesis (TNS -73.6 ps,
+  ``make synth-lmg_red_stage``), on paths from the input ``tag_in`` through its fan-out to the
+  32 lanes into the first stage of the integer lane. That is the figure of the second attempt,
+  in which the lane forms the high half of its sum for both carries. The first measured
+  -103.4 ps. In the tile that input comes from a register and carries no input delay.
 
 Features not built yet
 ----------------------
@@ -34,14 +39,16 @@ Features not built yet
   9.3 GB after 49 minutes, so the tile has no slack, area or macro figure. Of the units,
   ``lmg_tx_pack``, ``lmg_replay``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker,
   ``lmg_phy_adapt`` and ``lmg_red_out`` meet setup at both corners after synthesis (``make
-  synth-UNIT``), and so do the parts ``lmg_red_lane`` and ``lmg_sec_aes_pipe``.
+  synth-UNIT``), and so do the parts ``lmg_red_lane``, ``lmg_sec_aes_pipe`` and
+  ``lmg_sec_ghash``.
   ``lmg_rx_order`` missed setup at the slow corner by 605.1 ps (TNS -43,494.5 ps, ``make
   synth-lmg_rx_order``), on paths from the input ``plain_valid`` to ``u_unpack.out_done``,
   measured before its unpacker took a whole flit per cycle. It has not been synthesized since,
   and the whole-flit unpacker adds logic on that path.
-  ``lmg_sec``, ``lmg_sec_ghash``, ``lmg_red_alu`` and ``lmg_red_ctx`` did not finish
-  synthesis, and the timing of ``lmg_red_gate`` run alone did not finish, so their timing is
-  not known. ``make pnr`` has not reached a routed layout.
+  ``lmg_sec``, ``lmg_red_alu`` and ``lmg_red_ctx`` did not finish synthesis (the second run of
+  ``lmg_red_ctx``, with the ABC area script, was stopped after 44 minutes in ABC mapping), and
+  the timing of ``lmg_red_gate`` run alone did not finish, so their timing is not known.
+  ``make pnr`` has not reached a routed layout.
 * Gate-level simulation of the synthesized netlist in Icarus is not set up.
 
 Weaknesses found by reasoning or probes

@@ -268,7 +268,8 @@ Unit (make target)              Cells   Macros Area (um2) Setup WC   TNS WC     
 ``lmg_crc`` (checker)           40,223  0      6,189      798.6      0          1,136.4
 ``lmg_phy_adapt``               60,792  0      9,218      979.5      0          1,227.7
 ``lmg_red_out``                 17,617  0      2,730      443.3      0          651.0
-``lmg_red_lane``                7,549   0      941        242.3      0          873.6
+``lmg_red_lane``                7,424   0      930        274.6      0          891.1
+``lmg_red_stage``               244,333 0      31,461     -19.9      -73.6      747.3
 ``lmg_rx_order``                634,222 44     192,332    -605.1     -43,494.5  462.8
 ``lmg_sec_aes_pipe``            140,753 0      15,108     330.8      0          915.2
 ``lmg_sec_ghash``               310,237 0      38,989     878.6      0          1,184.0
@@ -290,6 +291,8 @@ Unit                            Worst setup path at WC
 ``lmg_phy_adapt``               Input ``phy_ctl`` to ``u_lock.align_skew``
 ``lmg_red_out``                 Input ``ctx_enable`` to output ``residue_event``
 ``lmg_red_lane``                Input ``op`` to ``u_word.high_q1`` of the integer lane
+``lmg_red_stage``               Input ``tag_in`` (the operation) through its fan-out to the 32
+                                lanes to ``g_lane[9].u_lane.u_word.high_q1``
 ``lmg_rx_order``                Input ``plain_valid`` through 47 cells to ``u_unpack.out_done``
 ``lmg_sec_aes_pipe``            Input ``in_slot`` through the key select, whitening, the
                                 first round and the S-boxes of the second round (23 cells)
@@ -303,10 +306,22 @@ Every worst path above except that of ``lmg_sec_ghash`` starts at a port and so 
 ``lmg_sec_ghash`` ends at a port and carries the 30 % output delay instead.
 
 ``lmg_red_lane`` is one 32-bit lane of the reduction ALU (an FP32 adder, two BF16 adders and
-the integer lane, all five stages deep). ``lmg_red_alu`` holds 96 of them in three stages, and
-it has not been synthesized whole (see below), so the lane stands for the adder pipelines. The
-result select of ``lmg_red_stage`` and the path from one stage into the next are not covered
-by the lane run.
+the integer lane, all five stages deep). ``lmg_red_stage`` holds 32 lanes and the result
+select, and ``lmg_red_alu`` holds three stages. ``lmg_red_alu`` has not been synthesized whole
+(see below). The path from the result select of one stage into the lanes of the next is not
+covered by either run, because in both runs the lane inputs are ports.
+
+``lmg_red_stage`` misses at WC by 19.9 ps (TNS -73.6 ps). The five worst end points are bits
+of ``u_word.high_q1`` in three lanes, the high half of the sum or compare in the first stage of the integer
+lane. The operation bit of ``tag_in`` passes four buffer levels (about 190 ps) to reach the 32
+lanes, and then selects the order keys of the compare ahead of the two 16-bit adders. The first
+run measured -103.4 ps (TNS -6,409.1 ps, 242,541 cells, 31,320 um2, 701.5 ps at BC) on the same
+path, where the high half was summed after the carry of the low half. The integer lane now
+forms the high half for both carries and selects it by the low carry, which gives the figures
+above and lifts ``lmg_red_lane`` from 242.3 ps to 274.6 ps. In the tile, ``tag_in`` of each
+stage comes from a register (the issue register of the gate for the first stage, the tag pipe
+of the stage before for the others), so this path does not carry the 625 ps input delay there.
+The run took 18 minutes (10 of them in ABC mapping) and peaked at about 5 GB.
 
 ``lmg_sec_aes_pipe`` is one of the eight AES-256 pipelines of a key stream (14 rounds, one per
 stage, 224 S-boxes). Each half of ``lmg_sec`` holds one key stream, so a port holds 16 such
@@ -346,16 +361,22 @@ The following runs were not made or did not finish:
 - ``lmg_sec`` (one port, ``make synth-lmg_sec``) ran 29 minutes and was ended by a signal
   from outside the flow at 7.1 GB. It was still in the optimization loop after memory mapping
   (more than 100 passes), where the S-box tables are turned into logic. It has not been run
-  whole again. Its AES rounds are measured through ``lmg_sec_aes_pipe`` above. The key
-  schedule, the tag compare and the paths between the halves have no figure.
+  whole again, because the runs above held both synthesis slots until too late for a run of
+  that length. Its AES rounds and GHASH multipliers are measured through ``lmg_sec_aes_pipe``
+  and ``lmg_sec_ghash`` above. The key schedule, the tag compare and the paths between the
+  halves have no figure.
 - ``lmg_red_alu`` was ended by a signal from outside the flow in technology mapping, at a
-  12.4 GB peak. It has not been run again. ``lmg_red_lane`` above was measured instead, and
-  ``lmg_red_stage`` (32 lanes and the result select) has not been run.
+  12.4 GB peak. It has not been run again. ``lmg_red_lane`` and ``lmg_red_stage`` above were
+  measured instead.
 - ``lmg_red_ctx`` (with its table, gate, registers and staging RAMs as modules) spent more than
-  35 minutes in ABC mapping of ``lmg_red_ctx_table`` and had no result when work stopped. It
-  has not been run flat since, because the runs above used the time that the machine was free
-  for synthesis. The context table, the 256-to-1 reads of the gate and the check of each
-  arriving contribution against its context therefore have no figure.
+  35 minutes in ABC mapping of ``lmg_red_ctx_table`` with the speed script and had no result
+  when work stopped. The second run was flat with the ABC area script (``make
+  synth-lmg_red_ctx ABC_AREA=1 FLOW_VARIANT=area``), which replaces the five rounds of
+  restructuring of the speed script with one choice pass and one mapping. Yosys handed ABC
+  1,064,862 gates after 16 minutes, and the run was stopped by its 60-minute limit after 44
+  minutes in ABC at 6.6 GB, with no mapped netlist. ``SYNTH_HIERARCHICAL`` together with the
+  area script has not been tried. The context table, the 256-to-1 reads of the gate and the
+  check of each arriving contribution against its context therefore have no figure.
 - ``lmg_red_gate`` run alone (``make synth-lmg_red_gate``) finished synthesis with 106,181
   cells and 10,252 um2 (the Yosys cell report), but its timing did not finish, so it has no
   slack. Run alone, the gate takes the 256-context tables as 33,041 input port bits, and the
