@@ -312,15 +312,16 @@ select, and ``lmg_red_alu`` holds three stages. ``lmg_red_alu`` has not been syn
 covered by either run, because in both runs the lane inputs are ports.
 
 ``lmg_red_stage`` misses at WC by 19.9 ps (TNS -73.6 ps). The five worst end points are bits
-of ``u_word.high_q1`` in three lanes, the high half of the sum or compare in the first stage of the integer
-lane. The operation bit of ``tag_in`` passes four buffer levels (about 190 ps) to reach the 32
-lanes, and then selects the order keys of the compare ahead of the two 16-bit adders. The first
-run measured -103.4 ps (TNS -6,409.1 ps, 242,541 cells, 31,320 um2, 701.5 ps at BC) on the same
-path, where the high half was summed after the carry of the low half. The integer lane now
-forms the high half for both carries and selects it by the low carry, which gives the figures
-above and lifts ``lmg_red_lane`` from 242.3 ps to 274.6 ps. In the tile, ``tag_in`` of each
-stage comes from a register (the issue register of the gate for the first stage, the tag pipe
-of the stage before for the others), so this path does not carry the 625 ps input delay there.
+of ``u_word.high_q1`` in three lanes, which hold the high half of the sum or compare in the
+first stage of the integer lane. The operation bit of ``tag_in`` passes six buffer and inverter
+levels (about 275 ps) to reach the 32 lanes, and then selects the order keys of the compare
+ahead of the two 16-bit adders. The first run measured -103.4 ps (TNS -6,409.1 ps, 242,541
+cells, 31,320 um2, 701.5 ps at BC) on the same path, where the high half was summed after the
+carry of the low half. The integer lane now forms the high half for both carries and selects it
+by the low carry, which gives the figures above and lifts ``lmg_red_lane`` from 242.3 ps to
+274.6 ps. In the tile, ``tag_in`` of each stage comes from a register (the issue register of
+the gate for the first stage, the tag pipe of the stage before for the others), so this path
+does not carry the 625 ps input delay there.
 The run took 18 minutes (10 of them in ABC mapping) and peaked at about 5 GB.
 
 ``lmg_sec_aes_pipe`` is one of the eight AES-256 pipelines of a key stream (14 rounds, one per
@@ -335,7 +336,8 @@ took 12 minutes and peaked at 1.0 GB.
 four carry-less slice products in its first stage, and the second stage aligns and reduces
 them. The worst path runs from a slice product register through that second stage and the sum
 of the eight products to ``hash``. The paths from the inputs through the power select into the
-first stage have more slack. The run took 16 minutes (14 of them in ABC mapping) and peaked at 1.2 GB.
+first stage have more slack. The run took 16 minutes (14 of them in ABC mapping) and peaked at
+1.2 GB.
 
 ``lmg_rx_order`` misses at WC by 605.1 ps. The five worst end points are bits of
 ``u_unpack.out_done``, all reached from the input ``plain_valid``, and the total negative
