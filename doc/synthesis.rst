@@ -321,8 +321,8 @@ carry of the low half. The integer lane now forms the high half for both carries
 by the low carry, which gives the figures above and lifts ``lmg_red_lane`` from 242.3 ps to
 274.6 ps. In the tile, ``tag_in`` of each stage comes from a register (the issue register of
 the gate for the first stage, the tag pipe of the stage before for the others), so this path
-does not carry the 625 ps input delay there.
-The run took 18 minutes (10 of them in ABC mapping) and peaked at about 5 GB.
+does not carry the 625 ps input delay there. The run took 18 minutes (10 of them in ABC
+mapping) and peaked at about 5 GB.
 
 ``lmg_sec_aes_pipe`` is one of the eight AES-256 pipelines of a key stream (14 rounds, one per
 stage, 224 S-boxes). Each half of ``lmg_sec`` holds one key stream, so a port holds 16 such
@@ -363,8 +363,8 @@ The following runs were not made or did not finish:
 - ``lmg_sec`` (one port, ``make synth-lmg_sec``) ran 29 minutes and was ended by a signal
   from outside the flow at 7.1 GB. It was still in the optimization loop after memory mapping
   (more than 100 passes), where the S-box tables are turned into logic. It has not been run
-  whole again, because the runs above held both synthesis slots until too late for a run of
-  that length. Its AES rounds and GHASH multipliers are measured through ``lmg_sec_aes_pipe``
+  whole again, because it was to start only after the runs above, and they ended too late for
+  a run of that length. Its AES rounds and GHASH multipliers are measured through ``lmg_sec_aes_pipe``
   and ``lmg_sec_ghash`` above. The key schedule, the tag compare and the paths between the
   halves have no figure.
 - ``lmg_red_alu`` was ended by a signal from outside the flow in technology mapping, at a
