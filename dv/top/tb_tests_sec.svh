@@ -291,3 +291,296 @@
     end
     finish_test();
   endtask
+
+  // Backlog tests: a hole refilled by the replay timer, with the flits behind it held
+  localparam int SecBacklogMin = 32;
+  localparam int SecBacklogForged = 24;
+
+  // Arm the next new data flit of a channel as the hole, at a flit boundary so that the hole
+  // and the forging count from the same flit. The hole and its NAK replay are destroyed, so
+  // the replay timer refills it. The first forged flit follows the hole after skip new flits
+  // and each later one after gap more.
+  task automatic sec_arm_hole(int t, int p, int forge, int skip, int gap);
+    lmg_channel ch;
+    longint start;
+    ch = chan[t][p];
+    start = cycle;
+    while (!ch.locked || ch.expect_second) begin
+      if (cycle - start > 200) lmg_tb_log::fail($sformatf("%s: no flit boundary within 200 cycles", ch.name));
+      wait_cycles(1);
+    end
+    ch.kill_next(1, 2);
+    ch.attack_left = forge;
+    ch.attack_skip = skip;
+    ch.attack_gap = gap;
+  endtask
+
+  // Distinct good data flits behind the hole that were sent before the flit that filled it
+  function automatic int sec_backlog(int t, int p, int from, int hole, longint fill_cycle, int slot = -1);
+    bit seen[int];
+    for (int i = from; i < chan[t][p].log.size(); i++) begin
+      lmg_flit_rec_t rec;
+      int distance;
+      rec = chan[t][p].log[i];
+      distance = (int'(rec.header.seq) - hole) & 1023;
+      if (!rec.header.data || rec.destroyed || distance == 0 || distance >= 256 || rec.first_cycle >= fill_cycle) continue;
+      if (slot >= 0 && int'(rec.header.key_slot) != slot) continue;
+      seen[int'(rec.header.seq)] = 1'b1;
+    end
+    return seen.size();
+  endfunction
+
+  // Wait for the hole to fill. Once 32 flits are held the receiver's release pointer must read
+  // at the hole, and the backlog at the fill must be at least 32 flits.
+  task automatic sec_wait_fill(int t, int p, int from, output int hole, output longint fill_cycle, output int depth);
+    lmg_channel ch;
+    longint start;
+    logic [31:0] seq_reg;
+    bit release_seen;
+    int held;
+    ch = chan[t][p];
+    start = cycle;
+    while (ch.picked_seq < 0) begin
+      if (cycle - start > 2000) lmg_tb_log::fail($sformatf("%s: no new data flit to destroy within 2000 cycles", ch.name));
+      wait_cycles(1);
+    end
+    hole = ch.picked_seq;
+    release_seen = 1'b0;
+    while (ch.copies(hole) < 3) begin
+      if (!release_seen && corner_held(t, p, from, hole) >= SecBacklogMin) begin
+        held = corner_held(t, p, from, hole);
+        reg_read(1 - t, port_reg(p, RegSeq), seq_reg);
+        if (ch.copies(hole) < 3) begin
+          lmg_tb_log::info($sformatf("%s: %0d flits held behind hole %0d, tile %s release pointer %0d", ch.name, held, hole,
+                                     tile_name(1 - t), seq_reg[25:16]));
+          if (int'(seq_reg[25:16]) != hole) begin
+            lmg_tb_log::fail($sformatf("%s: release pointer %0d with %0d flits held behind hole %0d", ch.name, seq_reg[25:16],
+                                       held, hole));
+          end
+          release_seen = 1'b1;
+        end
+      end
+      if (cycle - start > 4000) lmg_tb_log::fail($sformatf("%s: hole %0d sent %0d times in 4000 cycles", ch.name, hole, ch.copies(hole)));
+      wait_cycles(2);
+    end
+    wait_cycles(4);
+
+    // Find the first copy that got through
+    fill_cycle = -1;
+    for (int i = from; i < ch.log.size(); i++) begin
+      if (ch.log[i].header.data && int'(ch.log[i].header.seq) == hole && !ch.log[i].destroyed) begin
+        fill_cycle = ch.log[i].first_cycle;
+        break;
+      end
+    end
+    if (fill_cycle < 0) lmg_tb_log::fail($sformatf("%s: no copy of hole %0d got through", ch.name, hole));
+    depth = sec_backlog(t, p, from, hole, fill_cycle);
+    lmg_tb_log::info($sformatf("%s: hole %0d filled by copy %0d in cycle %0d, %0d flits behind it", ch.name, hole, ch.copies(hole),
+                               fill_cycle, depth));
+    if (!release_seen) lmg_tb_log::fail($sformatf("%s: release pointer never read with %0d flits held", ch.name, SecBacklogMin));
+    if (depth < SecBacklogMin) lmg_tb_log::fail($sformatf("%s: backlog of %0d flits at the fill, %0d wanted", ch.name, depth, SecBacklogMin));
+  endtask
+
+  // Forged flits first to first + size - 1 of a channel must be the planned sequences, held
+  // behind the hole, NAKed after the fill and resent
+  task automatic sec_check_forged(int t, int p, int first, int want[$], longint fill_cycle);
+    lmg_channel ch;
+    lmg_channel back;
+    ch = chan[t][p];
+    back = chan[1-t][p];
+    if (ch.attack_seq.size() < first + want.size()) begin
+      lmg_tb_log::fail($sformatf("%s: %0d flits forged, %0d planned", ch.name, ch.attack_seq.size(), first + want.size()));
+    end
+    foreach (want[a]) begin
+      int seq;
+      longint nak_cycle;
+      longint resent_cycle;
+      seq = ch.attack_seq[first + a];
+      if (seq != want[a]) lmg_tb_log::fail($sformatf("%s: forged seq %0d, planned seq %0d", ch.name, seq, want[a]));
+      if (ch.attack_cycle[first + a] >= fill_cycle) begin
+        lmg_tb_log::fail($sformatf("%s: seq %0d forged in cycle %0d, after the fill in cycle %0d", ch.name, seq,
+                                   ch.attack_cycle[first + a], fill_cycle));
+      end
+
+      // No NAK while it is held, one after the fill
+      nak_cycle = -1;
+      foreach (back.log[i]) begin
+        if (back.log[i].first_cycle <= ch.attack_cycle[first + a] || back.log[i].header.ack_type != AckNak ||
+            int'(back.log[i].header.ack_seq) != seq) continue;
+        if (back.log[i].first_cycle < fill_cycle) begin
+          lmg_tb_log::fail($sformatf("%s: held seq %0d NAKed in cycle %0d, before the fill", ch.name, seq, back.log[i].first_cycle));
+        end
+        nak_cycle = back.log[i].second_cycle;
+        break;
+      end
+      if (nak_cycle < 0) lmg_tb_log::fail($sformatf("%s: forged seq %0d never NAKed", ch.name, seq));
+
+      resent_cycle = -1;
+      foreach (ch.log[i]) begin
+        if (ch.log[i].first_cycle > nak_cycle && ch.log[i].header.data && int'(ch.log[i].header.seq) == seq &&
+            !ch.log[i].destroyed) begin
+          resent_cycle = ch.log[i].first_cycle;
+          break;
+        end
+      end
+      if (resent_cycle < 0) lmg_tb_log::fail($sformatf("%s: forged seq %0d NAKed in cycle %0d but never resent", ch.name, seq, nak_cycle));
+      lmg_tb_log::info($sformatf("%s: seq %0d forged in cycle %0d, hole filled in cycle %0d, NAK sent in cycle %0d, resent in cycle %0d",
+                                 ch.name, seq, ch.attack_cycle[first + a], fill_cycle, nak_cycle, resent_cycle));
+    end
+  endtask
+
+  // The receiver of A port 0 counted exactly `forged` tag errors and no CRC or FEC event, and
+  // every other receiver none
+  task automatic sec_expect_tag_errors(string name, longint forged);
+    logic [31:0] value;
+    logic [31:0] count;
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        longint want;
+        want = t == TileB && p == 0 ? forged : 0;
+        read_counter(t, p, CntTagError, count);
+        reg_read(t, sec_reg(p, RegSecTagErrors), value);
+        if (longint'(count) != want || longint'(value) != want) begin
+          lmg_tb_log::fail($sformatf("%s: tile %s port %0d tag_error %0d, TAG_ERRORS %0d, %0d expected", name, tile_name(t), p,
+                                     count, value, want));
+        end
+        read_counter(t, p, CntCrcError, value);
+        if (value != 0) lmg_tb_log::fail($sformatf("%s: tile %s port %0d crc_error %0d", name, tile_name(t), p, value));
+        read_counter(t, p, CntFecUncorrectable, value);
+        if (value != 0) lmg_tb_log::fail($sformatf("%s: tile %s port %0d fec_uncorrectable %0d", name, tile_name(t), p, value));
+      end
+    end
+  endtask
+
+  // Full-rate traffic from A port 0, with both directions of port 0 logged
+  task automatic sec_backlog_start(string name);
+    if (!TbCfg.EnableSec) lmg_tb_log::fail($sformatf("%s: needs the security build", name));
+    set_channels(16, 0, 1'b0);
+    bring_up(1'b0);
+    chan[TileA][0].log_enable = 1'b1;
+    chan[TileB][0].log_enable = 1'b1;
+    configure_traffic(TileA, 0, 1 << 30, 4'hF, 16, 32);
+    src[TileA][0].gen_depth = 4;
+    wait_cycles(1000);
+  endtask
+
+  task automatic sec_backlog_finish(string name, longint forged);
+    wait_cycles(1500);
+    src[TileA][0].gen_remaining = 0;
+    wait_drain(100000);
+    sec_expect_tag_errors(name, forged);
+    corner_no_retrain();
+    print_counters(TileA, 0);
+    print_counters(TileB, 0);
+  endtask
+
+  // Forge the flit right after a hole and one deep in the backlog behind it
+  task automatic test_sec_tag_backlog();
+    int from;
+    int hole;
+    int depth;
+    longint fill_cycle;
+    int want[$];
+    sec_backlog_start("sec_tag_backlog");
+    from = chan[TileA][0].log.size();
+    sec_arm_hole(TileA, 0, 2, 0, SecBacklogForged - 2);
+    lmg_tb_log::info($sformatf("sec_tag_backlog: destroying the next new flit on %s twice, forging the flits 1 and %0d behind it",
+                               chan[TileA][0].name, SecBacklogForged));
+    sec_wait_fill(TileA, 0, from, hole, fill_cycle, depth);
+    if (depth <= SecBacklogForged) lmg_tb_log::fail($sformatf("sec_tag_backlog: backlog of %0d flits does not reach the forged flit", depth));
+    sec_backlog_finish("sec_tag_backlog", 2);
+    want.push_back((hole + 1) & 1023);
+    want.push_back((hole + SecBacklogForged) & 1023);
+    sec_check_forged(TileA, 0, 0, want, fill_cycle);
+    lmg_tb_log::info($sformatf("sec_tag_backlog: hole %0d with %0d flits behind it, seq %0d and %0d forged, NAKed and resent",
+                               hole, depth, want[0], want[1]));
+    finish_test();
+  endtask
+
+  // Switch the transmit key slot of A port 0 while a backlog builds, so that flits of both
+  // slots are held behind an old-slot hole
+  task automatic test_sec_key_backlog();
+    lmg_channel ch;
+    logic [255:0] key;
+    logic [31:0] salt;
+    logic [31:0] value;
+    longint start;
+    int from;
+    int hole;
+    int depth;
+    int held_old;
+    int held_new;
+    longint fill_cycle;
+    sec_backlog_start("sec_key_backlog");
+    ch = chan[TileA][0];
+    ch.slot_watch = 1'b1;
+
+    // Load slot 1 at both ends ahead of the hole
+    for (int w = 0; w < 8; w++) key[32*w+:32] = test_rng.word();
+    salt = test_rng.word();
+    sec_wait_tx_free(TileA, 0, 1'b1, 30000);
+    sec_write_slot(TileB, 0, SecRxSlot0 + 1, key, salt);
+    sec_wait_valid(TileB, 0, SecRxSlot0 + 1);
+    sec_write_slot(TileA, 0, SecTxSlot0 + 1, key, salt);
+    sec_wait_valid(TileA, 0, SecTxSlot0 + 1);
+    ch.load_key(1'b1, key, salt, 1'b0);
+
+    // Switch once 16 old-slot flits are behind the hole
+    from = ch.log.size();
+    sec_arm_hole(TileA, 0, 0, 0, 0);
+    start = cycle;
+    while (ch.picked_seq < 0 || ((ch.newest_seq - ch.picked_seq) & 1023) < 16) begin
+      if (cycle - start > 2000) lmg_tb_log::fail("sec_key_backlog: no 16 flits behind the hole within 2000 cycles");
+      wait_cycles(1);
+    end
+    lmg_tb_log::info($sformatf("sec_key_backlog: hole %0d, switching %s to slot 1 at seq %0d", ch.picked_seq, ch.name, ch.newest_seq));
+    ch.expect_switch(1'b1);
+    reg_write(TileA, sec_reg(0, RegSecCtrl), 32'h1);
+    ch.switch_written = 1'b1;
+    while (ch.switch_armed) begin
+      if (cycle - start > 3000) lmg_tb_log::fail("sec_key_backlog: no new data flit under slot 1");
+      wait_cycles(1);
+    end
+    sec_wait_fill(TileA, 0, from, hole, fill_cycle, depth);
+
+    // Both slots held at the fill, the hole itself under the old one
+    held_old = sec_backlog(TileA, 0, from, hole, fill_cycle, 0);
+    held_new = sec_backlog(TileA, 0, from, hole, fill_cycle, 1);
+    lmg_tb_log::info($sformatf("sec_key_backlog: at the fill %0d flits under slot 0 and %0d under slot 1 of %0d held behind hole %0d",
+                               held_old, held_new, depth, hole));
+    if (held_old < 8 || held_new < 8) lmg_tb_log::fail("sec_key_backlog: fewer than 8 flits of a slot held at the fill");
+    if (ch.replays_across == 0) lmg_tb_log::fail("sec_key_backlog: the hole was not resent under the previous slot");
+    sec_backlog_finish("sec_key_backlog", 0);
+    if (ch.switches_seen != 1) lmg_tb_log::fail($sformatf("sec_key_backlog: %0d slot switches seen, 1 expected", ch.switches_seen));
+    reg_read(TileA, sec_reg(0, RegSecStatus), value);
+    lmg_tb_log::info($sformatf("sec_key_backlog: %0d flits resent under the previous slot, tile A port 0 STATUS %08h",
+                               ch.replays_across, value));
+    finish_test();
+  endtask
+
+  // Two consecutive forged flits in one drain, then two forged flits one apart in another
+  task automatic test_sec_forge_burst();
+    int from;
+    int hole[2];
+    int depth[2];
+    longint fill_cycle[2];
+    int want[2][$];
+    sec_backlog_start("sec_forge_burst");
+    for (int k = 0; k < 2; k++) begin
+      from = chan[TileA][0].log.size();
+      sec_arm_hole(TileA, 0, 2, 8, k);
+      lmg_tb_log::info($sformatf("sec_forge_burst: destroying the next new flit on %s twice, forging the flits 9 and %0d behind it",
+                                 chan[TileA][0].name, 10 + k));
+      sec_wait_fill(TileA, 0, from, hole[k], fill_cycle[k], depth[k]);
+      want[k].push_back((hole[k] + 9) & 1023);
+      want[k].push_back((hole[k] + 10 + k) & 1023);
+      wait_cycles(1500);
+    end
+    sec_backlog_finish("sec_forge_burst", 4);
+    for (int k = 0; k < 2; k++) begin
+      sec_check_forged(TileA, 0, 2 * k, want[k], fill_cycle[k]);
+      lmg_tb_log::info($sformatf("sec_forge_burst: hole %0d with %0d flits behind it, seq %0d and %0d forged, NAKed and resent",
+                                 hole[k], depth[k], want[k][0], want[k][1]));
+    end
+    finish_test();
+  endtask
