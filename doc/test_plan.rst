@@ -605,9 +605,38 @@ Test                         Stimulus and check                                 
                              event, and the tag error bits of the security
                              and port ``IRQ_STATUS``, ``IRQ_SUMMARY`` and
                              ``irq`` must be set
+``sec_tag_backlog``          Messages of 16 to 32 granules from A port 0 at     Tag failure
+                             full rate. The channel destroys the next new data  inside a
+                             flit and its NAK replay, so the replay timer       reorder
+                             refills the hole, and forges the flit right after  backlog
+                             it and the flit 24 after it. B's release pointer
+                             must read at the hole once 32 flits are held
+                             behind it, and at least 32 flits, the forged ones
+                             among them, must have arrived before the flit
+                             that fills it. Each forged flit must not be NAKed
+                             while it is held, must be NAKed after the fill
+                             and resent, delivery is exact, B port 0 counts
+                             exactly 2 in ``tag_error`` and ``TAG_ERRORS``,
+                             every other port counts none, no port counts a
+                             CRC or uncorrectable FEC event or a retrain
+``sec_key_backlog``          As ``sec_tag_backlog`` without forging. Slot 1     Key slot change
+                             is loaded at both ends, and A port 0 switches to   inside a
+                             it once 16 new flits are behind the hole. At the   backlog
+                             fill at least 8 held flits of each slot must be
+                             behind the hole, the hole must be resent under
+                             slot 0, new flits must follow the rules of
+                             ``sec_key_rotation``, delivery is exact and no
+                             tag error is counted
+``sec_forge_burst``          As ``sec_tag_backlog``, with two holes one after   Consecutive
+                             the other. Behind the first, the flits 9 and 10    failures in a
+                             after the hole are forged, and behind the second   drain
+                             the flits 9 and 11. Each backlog must hold at
+                             least 32 flits at its fill with the forged flits
+                             in it, and the checks of ``sec_tag_backlog``
+                             apply, with 4 tag errors at B port 0
 ============================ ================================================== ================
 
-Both tests need the security build and fail at once in any other. Every test of the security
+These tests need the security build and fail at once in any other. Every test of the security
 build also checks at its end that each data flit seen by a channel monitor was opened and
 passed through ``lmg_iv_tracker``.
 
