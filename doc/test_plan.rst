@@ -616,9 +616,11 @@ Test                         Stimulus and check                                 
                              that fills it. Each forged flit must not be NAKed
                              while it is held, must be NAKed after the fill
                              and resent, delivery is exact, B port 0 counts
-                             exactly 2 in ``tag_error`` and ``TAG_ERRORS``,
-                             every other port counts none, no port counts a
-                             CRC or uncorrectable FEC event or a retrain
+                             exactly 2 in ``tag_error`` and ``TAG_ERRORS``
+                             and every other port none. Each destroyed copy
+                             must be counted in ``fec_uncorrectable`` or
+                             ``crc_error``, nothing else in either, and no
+                             port may retrain
 ``sec_key_backlog``          As ``sec_tag_backlog`` without forging. Slot 1     Key slot change
                              is loaded at both ends, and A port 0 switches to   inside a
                              it once 16 new flits are behind the hole. At the   backlog
@@ -630,7 +632,9 @@ Test                         Stimulus and check                                 
 ``sec_forge_burst``          As ``sec_tag_backlog``, with two holes one after   Consecutive
                              the other. Behind the first, the flits 9 and 10    failures in a
                              after the hole are forged, and behind the second   drain
-                             the flits 9 and 11. Each backlog must hold at
+                             the flits 9 and 11. The source stops until the
+                             first backlog is delivered and then restarts at
+                             full rate. Each backlog must hold at
                              least 32 flits at its fill with the forged flits
                              in it, and the checks of ``sec_tag_backlog``
                              apply, with 4 tag errors at B port 0

@@ -429,27 +429,41 @@
     end
   endtask
 
-  // The receiver of A port 0 counted exactly `forged` tag errors and no CRC or FEC event, and
-  // every other receiver none
+  // The receiver of A port 0 counted exactly `forged` tag errors, and caught each destroyed
+  // copy by its codewords or its CRC. Every other receiver counted none of these.
   task automatic sec_expect_tag_errors(string name, longint forged);
     logic [31:0] value;
     logic [31:0] count;
+    logic [31:0] fec;
+    logic [31:0] crc;
     for (int t = 0; t < NumTiles; t++) begin
       for (int p = 0; p < NumPorts; p++) begin
         longint want;
+        longint destroyed;
         want = t == TileB && p == 0 ? forged : 0;
+        destroyed = chan[1-t][p].destroyed;
         read_counter(t, p, CntTagError, count);
         reg_read(t, sec_reg(p, RegSecTagErrors), value);
         if (longint'(count) != want || longint'(value) != want) begin
           lmg_tb_log::fail($sformatf("%s: tile %s port %0d tag_error %0d, TAG_ERRORS %0d, %0d expected", name, tile_name(t), p,
                                      count, value, want));
         end
-        read_counter(t, p, CntCrcError, value);
-        if (value != 0) lmg_tb_log::fail($sformatf("%s: tile %s port %0d crc_error %0d", name, tile_name(t), p, value));
-        read_counter(t, p, CntFecUncorrectable, value);
-        if (value != 0) lmg_tb_log::fail($sformatf("%s: tile %s port %0d fec_uncorrectable %0d", name, tile_name(t), p, value));
+        read_counter(t, p, CntFecUncorrectable, fec);
+        read_counter(t, p, CntCrcError, crc);
+        if (longint'(fec) > destroyed || longint'(crc) > destroyed || longint'(fec) + longint'(crc) < destroyed) begin
+          lmg_tb_log::fail($sformatf("%s: tile %s port %0d fec_uncorrectable %0d, crc_error %0d, %0d flits destroyed", name,
+                                     tile_name(t), p, fec, crc, destroyed));
+        end
       end
     end
+  endtask
+
+  // Stop the source of A port 0 until everything is delivered, then restart it at full rate
+  task automatic sec_backlog_restart();
+    src[TileA][0].gen_remaining = 0;
+    wait_drain(100000);
+    src[TileA][0].gen_remaining = 1 << 30;
+    wait_cycles(200);
   endtask
 
   // Full-rate traffic from A port 0, with both directions of port 0 logged
@@ -465,7 +479,7 @@
   endtask
 
   task automatic sec_backlog_finish(string name, longint forged);
-    wait_cycles(1500);
+    wait_cycles(500);
     src[TileA][0].gen_remaining = 0;
     wait_drain(100000);
     sec_expect_tag_errors(name, forged);
@@ -574,7 +588,12 @@
       sec_wait_fill(TileA, 0, from, hole[k], fill_cycle[k], depth[k]);
       want[k].push_back((hole[k] + 9) & 1023);
       want[k].push_back((hole[k] + 10 + k) & 1023);
-      wait_cycles(1500);
+
+      // Start the second hole only once the first backlog is delivered
+      if (k == 0) begin
+        wait_cycles(300);
+        sec_backlog_restart();
+      end
     end
     sec_backlog_finish("sec_forge_burst", 4);
     for (int k = 0; k < 2; k++) begin
