@@ -119,11 +119,6 @@ Weaknesses found by reasoning or probes
 * The channel monitor opens only flits that leave the transmitter with a good CRC. A flit sent
   with a bad CRC is not framed, so a (key, IV) reuse in such a flit would not be seen by
   ``lmg_iv_tracker``, although an eavesdropper on the link would see it.
-* ``sec_key_rotation`` and ``sec_tag_attack`` have not yet reached their end-of-test checks
-  (slot-switch and resend counts, NAK and resend search in the channel logs, counters and
-  interrupts) on any RTL, because the present receive path stops them earlier. The forging
-  itself has run: the reference reproduced the CRC and parity of every flit before it was
-  forged, and every forged flit was CRC-good with clean codewords.
 * The rotation test checks the PSLVERR refusal for transmit slots only. The specification
   gives no rule for when a receive slot is in use.
 * The transmit path of the security unit adds two cycles, not one, because the tag must be in
