@@ -160,10 +160,11 @@ module lmg_replay
 
   // Queue operation: a NAK from the peer, else a due timer expiry on the ACK point.
   // A NAK takes the cycle, so a due expiry waits one cycle. NAKs during a pass or in resync are
-  // dropped, because the rewind that ends resync starts a pass that covers them.
+  // dropped, because the rewind that ends resync starts a pass that covers them. For the same
+  // reason a due expiry is dropped when the link leaves active before it is acted on.
   assign nak_op = rx_nak && nak_in_window && !gbn_active_q && !link.resync;
-  assign timer_op = timer_due_q && !rx_nak && !ack_advance && !resend_at_ack &&
-                    !gbn_active_q && (outstanding != '0);
+  assign timer_op = timer_due_q && link.data_enable && !rx_nak && !ack_advance &&
+                    !resend_at_ack && !gbn_active_q && (outstanding != '0);
   assign op_valid = (nak_op || timer_op) && !link.rewind && !link.reinit;
   assign op_seq = nak_op ? rx_header.ack_seq : ack_point_q;
 
@@ -383,7 +384,8 @@ module lmg_replay
 
       if (timer_expire) begin
         timer_due_q <= 1'b1;
-      end else if (timer_op || ack_advance || resend_at_ack || queue_clear) begin
+      end else if (timer_op || ack_advance || resend_at_ack || queue_clear ||
+                   !link.data_enable) begin
         timer_due_q <= 1'b0;
       end
 
@@ -522,6 +524,12 @@ module lmg_replay
                    replay_go |-> $past(ram_read) && !$past(ram_write) &&
                                  ($past(ram_addr) == index_t'(replay_seq_q)))
   else $error("lmg_replay: replay of %0d without a read of its slot", replay_seq_q);
+
+  // The replay timer acts only while the link is active
+  a_timer_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (timer_expire || timer_op) |-> link.data_enable)
+  else $error("lmg_replay: replay timer expiry or queue operation outside active");
 
   // The NAK queue takes no insert while full
   a_queue_no_overflow :

@@ -349,13 +349,22 @@
 
   // Every flit from B to A port 2 is destroyed while training words pass, so A trains and waits
   // in resync. With A's other triggers off, only its training timer can end the stay, first with
-  // the heartbeat off and then with a heartbeat twice the training period.
+  // the heartbeat off and then with a heartbeat twice the training period. A keeps flits
+  // unacknowledged through the stay with a short replay period, and its replay timer must not
+  // expire in retrain or resync.
   task automatic test_lsm_resync_timeout();
     lsm_counts_t retrain_base;
     lsm_counts_t timeout_base;
     lsm_counts_t lost_base;
     int want[NumTiles][NumPorts];
     logic [31:0] value;
+    logic [31:0] expiry_base;
+    logic [31:0] expiry_entry;
+    logic [31:0] expiry_exit;
+    logic [31:0] replay_entry;
+    logic [31:0] replay_exit;
+    logic [31:0] gbn_entry;
+    logic [31:0] gbn_exit;
     longint errors_before;
     longint errors_after;
     longint blocked_before;
@@ -367,8 +376,10 @@
     int status_reads;
     int period;
     int heartbeat;
+    int replay_period;
     int port;
     period = 8192;
+    replay_period = 512;
     port = 2;
     set_channels(16, 0, 1'b0);
     bring_up(1'b0);
@@ -390,9 +401,15 @@
       lsm_traffic(400);
       wait_cycles(1000);
 
+      // Give A flits to keep unacknowledged and a replay period far shorter than the stay
+      configure_traffic(TileA, port, 100, '1, 16, 32);
+      reg_write(TileA, port_reg(port, RegReplay), (32'd255 << 16) | 32'(replay_period));
+      wait_cycles(100);
+
       // Block the flits to A and retrain it
-      lmg_tb_log::info($sformatf("lsm_resync_timeout: flits from B to A port %0d destroyed, TRAINING %0d, HEARTBEAT %0d, software retrain of A",
-                                 port, period, heartbeat));
+      lmg_tb_log::info($sformatf("lsm_resync_timeout: flits from B to A port %0d destroyed, TRAINING %0d, HEARTBEAT %0d, REPLAY period %0d, software retrain of A",
+                                 port, period, heartbeat, replay_period));
+      read_counter(TileA, port, CntTimerExpiry, expiry_base);
       lsm_snapshot(CntRetrain, retrain_base);
       lsm_snapshot(CntTrainingTimeout, timeout_base);
       lsm_snapshot(CntLostMessage, lost_base);
@@ -413,7 +430,18 @@
       if (value[2:0] != 3'(LinkResync) || resync_left[TileA][port] > entered) begin
         lmg_tb_log::fail($sformatf("lsm_resync_timeout: A STATUS %08h after entering resync, expected resync", value));
       end
-      lmg_tb_log::info($sformatf("lsm_resync_timeout: A in resync from cycle %0d, STATUS %08h", entered, value));
+      lmg_tb_log::info($sformatf("lsm_resync_timeout: A in resync from cycle %0d, STATUS %08h, %0d flits unacknowledged",
+                                 entered, value, resync_unacked[TileA][port]));
+      if (resync_unacked[TileA][port] == 0) lmg_tb_log::fail("lsm_resync_timeout: A entered resync with no flit unacknowledged");
+
+      // The replay timer is held in retrain and resync, so no expiry since the block
+      read_counter(TileA, port, CntTimerExpiry, expiry_entry);
+      read_counter(TileA, port, CntReplay, replay_entry);
+      read_counter(TileA, port, CntGoBackN, gbn_entry);
+      if (expiry_entry != expiry_base) begin
+        lmg_tb_log::fail($sformatf("lsm_resync_timeout: %0d replay timer expiries between the retrain request and resync, expected 0",
+                                   expiry_entry - expiry_base));
+      end
 
       // Stay in resync for the period, with STATUS showing it and the interrupt low
       status_reads = 0;
@@ -449,6 +477,19 @@
       if (errors_after == errors_before || chan[TileB][port].blocked_words == blocked_before) begin
         lmg_tb_log::fail("lsm_resync_timeout: no destroyed flit reached A during resync");
       end
+
+      // No expiry, replay or go-back-N pass during the stay, although the flits stayed unacknowledged
+      // for many replay periods
+      read_counter(TileA, port, CntTimerExpiry, expiry_exit);
+      read_counter(TileA, port, CntReplay, replay_exit);
+      read_counter(TileA, port, CntGoBackN, gbn_exit);
+      lmg_tb_log::info($sformatf("lsm_resync_timeout: timer_expiry %0d -> %0d, replay %0d -> %0d, go_back_n %0d -> %0d over %0d replay periods in resync",
+                                 expiry_entry, expiry_exit, replay_entry, replay_exit, gbn_entry, gbn_exit,
+                                 stay / longint'(replay_period)));
+      if (expiry_exit != expiry_entry || replay_exit != replay_entry || gbn_exit != gbn_entry) begin
+        lmg_tb_log::fail("lsm_resync_timeout: replay timer expired or a replay started while A was in resync");
+      end
+      reg_write(TileA, port_reg(port, RegReplay), (32'd255 << 16) | 32'hFFFF);
 
       // Time-out seen the way software finds it
       start = cycle;

@@ -277,17 +277,22 @@ module tb_top;
     end
   end
 
-  // Link state probe of every port: the last resync stay, its length and the state after it
+  // Link state probe of every port: the last resync stay, its length, the state after it and the
+  // flits unacknowledged on entry
   logic [NumPorts-1:0][2:0] probe_state[NumTiles];
+  logic [NumPorts-1:0][SeqBits-1:0] probe_unacked[NumTiles];
   bit [2:0] resync_seen[NumTiles][NumPorts];
   longint resync_stays[NumTiles][NumPorts];
   longint resync_entered[NumTiles][NumPorts];
   longint resync_left[NumTiles][NumPorts];
   bit [2:0] resync_next[NumTiles][NumPorts];
+  int resync_unacked[NumTiles][NumPorts];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_state_probe
     assign probe_state[TileA][p] = 3'(u_tile_a.g_port[p].u_port.u_lsm.state);
     assign probe_state[TileB][p] = 3'(u_tile_b.g_port[p].u_port.u_lsm.state);
+    assign probe_unacked[TileA][p] = u_tile_a.g_port[p].u_port.u_replay.outstanding;
+    assign probe_unacked[TileB][p] = u_tile_b.g_port[p].u_port.u_replay.outstanding;
   end
 
   /* verilator lint_off BLKSEQ */  // read by the test tasks
@@ -298,6 +303,7 @@ module tb_top;
           if (probe_state[t][p] == 3'(LinkResync) && resync_seen[t][p] != 3'(LinkResync)) begin
             resync_stays[t][p]++;
             resync_entered[t][p] = cycle;
+            resync_unacked[t][p] = int'(probe_unacked[t][p]);
           end
           if (probe_state[t][p] != 3'(LinkResync) && resync_seen[t][p] == 3'(LinkResync)) begin
             resync_left[t][p] = cycle;
