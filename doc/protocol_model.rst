@@ -12,6 +12,14 @@ RTL of lmg_replay and lmg_rx_order. Two Murphi models live in ``dv/model``:
   and inside a slot the two units read and write their tables in the order
   the RTL does, so that requests meeting on one sequence number collide.
 
+``pipe.m`` is checked in two configurations. In ``pipe`` the in-order stage
+takes a flit in every cycle, as in the link and default builds outside
+engine mode, so a backlog in the reorder RAM drains at two flits per slot.
+In ``pipe_stall`` (constant ``STALL`` set to 1) the stage may refuse a flit
+in any cycle. This covers the security build, whose stage drains in bursts
+of one flit per cycle at any sustained rate up to twice the line rate, and
+engine mode, which refuses the cycle after each presentation.
+
 Both models check the same properties. A message that a state does not expect
 (an ACK beyond the newest flit, a NAK outside the window, a data flit beyond
 the window, a credit limit beyond the buffer) stops the check with an error,
@@ -25,8 +33,9 @@ You run both models with::
    dv/model/run.sh
 
 The script needs the ``rumur`` package (``apt-get install rumur``). For each
-model it generates the verifier into ``build/model``, compiles it with
-``cc -O2 -mcx16`` and runs it. It prints every cover point with its hit
+configuration it generates the verifier into ``build/model`` (for
+``pipe_stall`` from a copy of ``pipe.m`` with ``STALL`` set to 1), compiles
+it with ``cc -O2 -mcx16`` and runs it. It prints every cover point with its hit
 count, then ``PASS <model>`` with the states explored and the wall time, or
 ``FAIL <model>`` with the first lines of the error trace. It exits non-zero
 when rumur is missing, a model fails to build, any property fails or any
@@ -98,7 +107,20 @@ that is never reached fails the run:
      - An ACK passes the sequence selected for replay in the same slot.
    * - ``hole filled while release moves`` (``pipe.m``)
      - A flit fills a hole in the slot in which the drain moves release.
+   * - ``two drains in one slot`` (``pipe.m``)
+     - The drain takes a held flit in both cycles of a slot.
+   * - ``flit stored in cycle 0 drained in cycle 1`` (``pipe.m``)
+     - A flit written to the reorder RAM leaves it in the next cycle.
+   * - ``flit at release stored while the stage refuses it``
+       (``pipe_stall``)
+     - The flit at ``release`` arrives to an empty reorder RAM and is
+       written because the stage refuses it.
+   * - ``held flit at release refused in cycle 0`` (``pipe_stall``)
+     - The stage refuses the held flit at ``release`` in cycle 0 and takes
+       it in cycle 1.
 
+The two cover points of a refusing stage are hit trivially in ``pipe``,
+where the stage never refuses, and are counted only in ``pipe_stall``.
 Other cover points confirm go-back-N on the replay count and on NAK queue
 overflow, the resync rewind into a pass, a null flit opening a gap, a
 duplicate discarded across the wrap, a full window, exhausted credit, a lost
@@ -202,10 +224,16 @@ What the models leave out
   random, and the replay limit is 1. ``link.m`` keeps both free.
 * Header processing takes one slot in ``pipe.m``. A deeper receive
   pipeline only delays headers, which ``link.m`` covers.
-* ``pipe.m`` drains one flit of the reorder RAM per slot, as rule 3 says.
-  The RTL drains up to two per slot (one per cycle) outside the security
-  build, so a backlog empties sooner than in the model. The model has not
-  been run with the faster drain.
+* The in-order stage of the security build appears in ``pipe_stall`` only
+  as a stage that may refuse a flit in any cycle. Its verdict one cycle
+  after each presentation, tag failures and the second NAK of a failed flit
+  are left out, and are checked by the receive ordering unit testbench
+  (phase 1b). ``pipe_stall`` lets the stage refuse without limit, so it
+  also holds for the keystream bursts at 8/7 of the line rate, and on a
+  quiet channel the stage takes at least the flit of cycle 0 of every slot.
+* The bank conflict of the reorder RAM is left out. A store that meets a
+  drain read in its bank is written one cycle later, but its slot counts as
+  held from the store, so the conflict changes no state the protocol sees.
 
 Protocol rules
 --------------
@@ -226,10 +254,11 @@ Receiver
    slot is occupied is discarded, and so is every flit at distance 768 or
    more. Across the wrap nothing else is needed, because a duplicate is at
    most 256 behind ``release`` and a new flit at most 255 ahead.
-3. A data flit at ``release`` goes straight to the unpacker when the
-   reorder RAM holds nothing. Any other window flit is written to the
-   reorder RAM at sequence modulo 256, and the flit at ``release`` is
-   drained one per slot.
+3. A data flit at ``release`` goes straight to the in-order stage when the
+   reorder RAM holds nothing and the stage takes it. Any other window flit
+   is written to the reorder RAM at sequence modulo 256. The flit at
+   ``release`` is drained in every cycle in which it is held and the stage
+   takes it, so up to two flits per slot.
 4. ``top`` becomes s + 1 for a window data flit s beyond it and n for a
    null flit n beyond it (compared by distance from ``release``). A null
    flit n says that every sequence before n was sent, so raising ``top``
@@ -323,9 +352,12 @@ Slot order in the RTL
     queue and the go-back-N range in the same write-back, so a replay never
     reads a freed word.
 20. lmg_rx_order classifies an arriving flit in cycle 0 against the state
-    at the start of the slot and drains the flit at ``release`` in the same
-    cycle. The header is built in cycle 1 and sees the drain. The reorder
-    RAM write and the update of ``top`` take effect at the end of cycle 1.
+    at the start of the slot, and in the same cycle hands it over straight
+    or drains the flit at ``release``. The reorder RAM write and the update
+    of ``top`` take effect at the end of cycle 0. The header is built in
+    cycle 1 and sees the drain and the write of cycle 0. In cycle 1 the flit
+    then at ``release`` is drained, which can be the flit written in
+    cycle 0.
 
 How the RTL follows rule 6
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -346,30 +378,44 @@ on two NAK headers while an ACK is due.
 Results
 -------
 
-The figures below come from ``dv/model/run.sh`` with rumur 2025.02.02 on an
-8-core machine that was shared with other jobs (load average 30 to 45), so
-the wall times are longer than an idle machine gives. The whole script took
-3 minutes 5 seconds.
+The figures below come from ``dv/model/run.sh`` (``make model``) with rumur
+2025.02.02 on an 8-core machine that was shared with a top-level testbench
+build and other jobs (load average 17 to 30), so the wall times are longer
+than an idle machine gives. The whole script took 23 minutes. ``link.m`` is
+unchanged since the run before, and gives the same state count.
 
 .. list-table::
    :header-rows: 1
    :widths: 16 22 22 14 26
 
-   * - Model
+   * - Configuration
      - States
      - Rules fired
      - Wall time
      - Result
-   * - ``link.m``
+   * - ``link``
      - 19,403,936
      - 61,926,112
-     - 124 s
+     - 227 s
      - No error, every cover point hit
-   * - ``pipe.m``
-     - 1,502,534
-     - 7,809,148
-     - 53 s
+   * - ``pipe``
+     - 1,046,022
+     - 5,549,244
+     - 103 s
      - No error, every cover point hit
+   * - ``pipe_stall``
+     - 3,726,246
+     - 75,481,761
+     - 1,014 s
+     - No error, every cover point hit
+
+With the drain at two flits per slot, ``pipe`` reaches fewer states than the
+earlier model with one flit per slot (1,502,534), probably because a backlog
+leaves the reorder RAM sooner. Neither configuration found a fault in the
+rules above. At model size, exactly-once delivery, the credit bound and
+progress therefore hold with the drain of the link and default builds and
+with an in-order stage that refuses flits, as in the security build and in
+engine mode.
 
 Counterexamples and directed tests
 ----------------------------------

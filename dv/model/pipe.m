@@ -10,6 +10,7 @@ const
   CS: 8;        -- credit counter space (8192 in the design)
   TP: 6;        -- replay timer period on a quiet channel, in slots
   QK: 18;       -- quiet slots allowed without progress
+  STALL: 0;     -- 1: the in-order stage may refuse a flit in any cycle
 
 type
   seq_t: 0..SEQ-1;
@@ -280,11 +281,15 @@ begin
 end;
 
 -- One step is one flit slot (two cycles). Inside it the units read and
--- write in the order of the numbered steps below.
+-- write in the order of the numbered steps below. stage0 and stage1 say
+-- whether the in-order stage takes a flit in cycle 0 and cycle 1.
 ruleset lossf: boolean; lossr: boolean; ready: boolean;
-        expire: boolean; retrain: boolean do
+        expire: boolean; retrain: boolean;
+        stage0: boolean; stage1: boolean do
 rule "slot"
-  (quiet -> (!lossf & !lossr & !retrain))
+  (STALL = 0 -> (stage0 & stage1))
+  & (quiet -> stage0)
+  & (quiet -> (!lossf & !lossr & !retrain))
   & (lossf -> !isundefined(fwdwire.kind))
   & (lossr -> !isundefined(revwire.an))
   & (ready -> new_possible())
@@ -298,7 +303,8 @@ var f: fwd_t;
     hin: boolean;
     d: seq_t;
     act: enum { ACT_NONE, ACT_STRAIGHT, ACT_WRITE };
-    drainhit: boolean;
+    drain0: boolean;
+    drain1: boolean;
     newtop: boolean;
     hdr: rev_t;
     fs: seq_t;
@@ -361,7 +367,7 @@ begin
         if rram[f.seq % W] != f.ghost then
           error "held flit and its duplicate differ";
         endif;
-      elsif d = 0 & reorder_held() = 0 then
+      elsif d = 0 & reorder_held() = 0 & stage0 then
         act := ACT_STRAIGHT;
       else
         act := ACT_WRITE;
@@ -378,41 +384,22 @@ begin
     endif;
   endif;
 
-  -- 3. drain one held flit at release (RAM read in cycle 0)
-  drainhit := !isundefined(rram[rrel % W]);
-  if drainhit then
+  -- 3. hand the flit over straight, or drain the held flit at release (cycle 0)
+  drain0 := stage0 & !isundefined(rram[rrel % W]);
+  if act = ACT_STRAIGHT then
+    r_deliver(f.ghost);
+  elsif drain0 then
     cover "drain while a flit arrives" act != ACT_NONE;
     slot := rrel % W;
     r_deliver(rram[slot]);
     undefine rram[slot];
   endif;
 
-  -- 4. build the outgoing header (cycle 1). It sees the drain, and the
-  -- flit classified this slot counts as held although step 5 writes it.
-  if dist(rrel, rfront) > dist(rrel, rtop) then
-    rfront := rrel % SEQ;
-  endif;
-  hdr.limit := (rfreed + BUF) % CS;
-  hdr.an := ACK;
-  hdr.anseq := rrel % SEQ;
-  if rlink = ACTIVE & rfront != rtop & !(rlastnak & rackdue) then
-    fs := rfront;
-    rfront := (rfront + 1) % SEQ;
-    if isundefined(rram[fs % W]) & !(act != ACT_NONE & f.seq = fs) then
-      hdr.an := NAK;
-      hdr.anseq := fs;
-    endif;
-  endif;
-  rlastnak := hdr.an = NAK;
-  if hdr.an = ACK then
-    rackdue := false;
-  endif;
-
-  -- 5. write the reorder RAM or hand over straight (end of cycle 1)
-  if act = ACT_STRAIGHT then
-    r_deliver(f.ghost);
-  elsif act = ACT_WRITE then
-    cover "hole filled while release moves" drainhit;
+  -- 4. write the reorder RAM and move top (end of cycle 0)
+  if act = ACT_WRITE then
+    cover "hole filled while release moves" drain0;
+    cover "flit at release stored while the stage refuses it"
+      STALL = 0 | (d = 0 & reorder_held() = 0 & !stage0);
     rram[f.seq % W] := f.ghost;
   endif;
   if newtop then
@@ -429,14 +416,47 @@ begin
     rfront := rrel % SEQ;
   endif;
 
-  -- 6. the crossbar takes one buffer unit per slot
+  -- 5. build the outgoing header (cycle 1). It sees the cycle-0 drain and
+  -- store, but not the drain of cycle 1.
+  hdr.limit := (rfreed + BUF) % CS;
+  hdr.an := ACK;
+  hdr.anseq := rrel % SEQ;
+  if rlink = ACTIVE & rfront != rtop & !(rlastnak & rackdue) then
+    fs := rfront;
+    rfront := (rfront + 1) % SEQ;
+    if isundefined(rram[fs % W]) then
+      hdr.an := NAK;
+      hdr.anseq := fs;
+    endif;
+  endif;
+  rlastnak := hdr.an = NAK;
+  if hdr.an = ACK then
+    rackdue := false;
+  endif;
+
+  -- 6. drain the flit now at release, possibly the one stored in cycle 0 (cycle 1)
+  drain1 := stage1 & !isundefined(rram[rrel % W]);
+  if drain1 then
+    cover "two drains in one slot" drain0;
+    cover "flit stored in cycle 0 drained in cycle 1"
+      act = ACT_WRITE & f.seq = rrel % SEQ;
+    cover "held flit at release refused in cycle 0" STALL = 0 | !stage0;
+    slot := rrel % W;
+    r_deliver(rram[slot]);
+    undefine rram[slot];
+  endif;
+  if dist(rrel, rfront) > dist(rrel, rtop) then
+    rfront := rrel % SEQ;
+  endif;
+
+  -- 7. the crossbar takes one buffer unit per slot
   if rocc > 0 then
     rocc := rocc - 1;
     rfreed := (rfreed + 1) % CS;
   endif;
 
   ---------------------------------------------------------------- A
-  -- 7. send the flit selected last slot, writing new data into the RAM
+  -- 8. send the flit selected last slot, writing new data into the RAM
   outvalid := rdvalid;
   if rdvalid then
     out := rdflit;
@@ -447,7 +467,7 @@ begin
     undefine out;
   endif;
 
-  -- 8. decide on the arriving header and the timer
+  -- 9. decide on the arriving header and the timer
   hack := false;
   hgbn := false;
   hins := false;
@@ -483,7 +503,7 @@ begin
     endif;
     hrewind := tlink = RESYNC;
   endif;
-  -- 9. select the next flit from the same slot-start state (cycle 1)
+  -- 10. select the next flit from the same slot-start state (cycle 1)
   selgbn := false;
   selidx := NQ;
   undefine selseq;
@@ -505,7 +525,7 @@ begin
   rdvalid := true;
   rdsrc := sel;
   if sel = SRC_REPLAY then
-    -- RAM read in cycle 1, after the write of step 7
+    -- RAM read in cycle 1, after the write of step 8
     slot := selseq % W;
     if isundefined(tram[slot]) then
       error "replay read of a freed entry";
@@ -545,7 +565,7 @@ begin
   endif;
 
 
-  -- 10. write back: selection first, then the header decision
+  -- 11. write back: selection first, then the header decision
   if sel = SRC_REPLAY then
     if selgbn then
       gbnptr := (gbnptr + 1) % SEQ;
@@ -613,7 +633,7 @@ begin
   endif;
   end_gbn_if_done();
 
-  -- 11. drive the wires
+  -- 12. drive the wires
   if outvalid then
     fwdwire := out;
   else
@@ -621,7 +641,7 @@ begin
   endif;
   revwire := hdr;
 
-  -- 12. retrain at the slot boundary: wires and the selected flit are lost
+  -- 13. retrain at the slot boundary: wires and the selected flit are lost
   if retrain then
     cover "retrain while a replay read is in flight"
       rdvalid & rdsrc = SRC_REPLAY & reorder_held() = W / 2;
@@ -642,7 +662,7 @@ begin
     clear_counts();
   endif;
 
-  -- 13. count quiet slots without progress
+  -- 14. count quiet slots without progress
   if quiet then
     if drained() | rrel != rel0 | tack != ack0 | rfreed != freed0 | tlimit != limit0 then
       qsteps := 0;

@@ -11,18 +11,37 @@ if ! command -v rumur >/dev/null 2>&1; then
   exit 1
 fi
 
-# model name and its rumur options
+# Configuration name, model file, constant override (- for none) and rumur options. The stall
+# configuration lets the in-order stage refuse a flit in any cycle, as the security build and
+# engine mode do.
 models=(
-  "link --value-type int16_t"
-  "pipe --value-type int16_t --deadlock-detection stuck"
+  "link link - --value-type int16_t"
+  "pipe pipe - --value-type int16_t --deadlock-detection stuck"
+  "pipe_stall pipe STALL=1 --value-type int16_t --deadlock-detection stuck"
 )
 
 status=0
+total_start=$(date +%s)
 for entry in "${models[@]}"; do
-  read -r name options <<<"$entry"
+  read -r name source setting options <<<"$entry"
+  model="$root/dv/model/$source.m"
+
+  # Write the configuration's copy of the model with its constant set
+  if [ "$setting" != "-" ]; then
+    key=${setting%%=*}
+    value=${setting#*=}
+    model="$out/$name.m"
+    sed -E "s/^(  $key: )[0-9]+;/\\1$value;/" "$root/dv/model/$source.m" >"$model"
+    if ! grep -qE "^  $key: $value;" "$model"; then
+      echo "FAIL $name: constant $key not found in $source.m"
+      status=1
+      continue
+    fi
+  fi
+
   echo "== $name: generating verifier"
   # shellcheck disable=SC2086
-  if ! rumur $options --output "$out/$name.c" "$root/dv/model/$name.m"; then
+  if ! rumur $options --output "$out/$name.c" "$model"; then
     echo "FAIL $name: rumur"
     status=1
     continue
@@ -51,4 +70,5 @@ for entry in "${models[@]}"; do
   fi
 done
 
+echo "== all models: wall $(($(date +%s) - total_start)) s"
 exit $status
