@@ -525,6 +525,15 @@ failure (an illegal lane order or skew) does not restart it, so a port that keep
 times out. In resync the heartbeat, with its reset value, expires first, and the training timer
 ends resync only when ``HEARTBEAT`` is 0 or longer than ``TRAINING``.
 
+The replay timer counts only while the port is active, a flit is unacknowledged and no
+go-back-N pass is running. A port in retrain or resync sends no data flit, so its replay timer is
+held at zero there. It does not expire, ``timer_expiry`` does not count, and no replay or
+go-back-N pass is started, however long the port stays. An expiry in the last active cycle is
+counted, but its replay is dropped if the port has left active before acting on it, because the
+rewind at the end of resync starts a go-back-N pass over every unacknowledged flit. The rewind
+also clears the count of expiries without ACK progress, and the timer starts again from zero
+when that pass ends.
+
 A training time-out sets ``STATUS.training_failed``, increments the ``training_timeout``
 counter, sets ``IRQ_STATUS`` bit 19, and sends the port back to TS1 with its lock cleared, so
 training starts again at once. In training or retrain the port stays in its state. In resync it

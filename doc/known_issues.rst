@@ -146,9 +146,7 @@ Weaknesses found by reasoning or probes
   verification may go unnoticed.
 * ``lsm_resync_timeout`` turns off loss of lock and the error window on A and raises the replay
   limits of both ends, because a link whose flits are all destroyed would retrain by those
-  triggers before the training timer expires. Whether the replay timer runs in resync is not
-  clear from the interface specification (section Link management lists the replay trigger for
-  resync and active, section Time-outs only for active), and no test checks it.
+  triggers before the training timer expires.
 * ``corner_lost_ack`` raises A's ``LOCK_LOSS`` to 250 and its error threshold to 1,000. Every
   flit from an idle peer carries an ACK, so with the reset values the ACKs cannot be lost for
   longer than the replay timer (256 cycles) without 16 bad flits in a row, which retrains the

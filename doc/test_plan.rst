@@ -285,7 +285,12 @@ Test                       What it checks                                       
                            again: both ends go active through resync,
                            training failed clears, A and B port 2 count two
                            retrains in each run, no other port moves, no
-                           ``lost_message`` and exact delivery
+                           ``lost_message`` and exact delivery. A's
+                           ``REPLAY`` period is 512 for the stay, and A must
+                           enter resync with flits unacknowledged, count no
+                           ``timer_expiry`` from the retrain request to the
+                           end of the stay, and no ``replay`` or
+                           ``go_back_n`` during the stay
 ========================== ==================================================== ================
 
 Resets
@@ -665,6 +670,7 @@ Retrain by each trigger, at and beside its limit     ``lsm_error_window``, ``lsm
                                                      ``lsm_sw_peer``
 Training time-out interrupt, engine stalled          ``lsm_train_timeout``
 Training time-out in resync, interrupt, recovery     ``lsm_resync_timeout``
+Flits unacknowledged through a resync stay           ``lsm_resync_timeout``
 Receive buffers more than half full at a core reset  ``reset_credit_hold_a``, ``reset_credit_hold_b``
 Receive buffers more than half full at a retrain     ``retrain_credit_hold``
 PSLVERR during core reset                            ``reset_apb_in_core_reset``

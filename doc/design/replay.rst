@@ -213,6 +213,9 @@ finds its entry not yet sent and leaves it as it is, and the send in the next cy
 timer and cancels any expiry due then. An entry is therefore never re-armed after its third
 replay, and the next expiry or NAK for it starts go-back-N.
 
+An expiry that is due when ``link.data_enable`` falls is dropped, because the rewind at the end
+of resync starts a go-back-N pass over every unacknowledged flit.
+
 Expiries without ACK progress are counted. The expiry that brings the run to
 ``ctrl.replay_limit`` pulses ``retrain_request`` and starts a new run. ACK progress,
 ``link.rewind`` and ``link.reinit`` clear the run. A limit of 0 never requests a retrain.
