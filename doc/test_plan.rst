@@ -286,11 +286,12 @@ Test                       What it checks                                       
                            training failed clears, A and B port 2 count two
                            retrains in each run, no other port moves, no
                            ``lost_message`` and exact delivery. A's
-                           ``REPLAY`` period is 512 for the stay, and A must
-                           enter resync with flits unacknowledged, count no
-                           ``timer_expiry`` from the retrain request to the
-                           end of the stay, and no ``replay`` or
-                           ``go_back_n`` during the stay
+                           ``REPLAY`` period is 512 for the stay, A starts
+                           100 messages 60 cycles before the block, and A
+                           must enter resync with flits unacknowledged,
+                           count no ``timer_expiry`` from the retrain
+                           request to the end of the stay, and count no
+                           ``replay`` or ``go_back_n`` during the stay
 ========================== ==================================================== ================
 
 Resets

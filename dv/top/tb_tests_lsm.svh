@@ -401,22 +401,29 @@
       lsm_traffic(400);
       wait_cycles(1000);
 
-      // Give A flits to keep unacknowledged and a replay period far shorter than the stay
-      configure_traffic(TileA, port, 100, '1, 16, 32);
+      // Give A a replay period far shorter than the stay
       reg_write(TileA, port_reg(port, RegReplay), (32'd255 << 16) | 32'(replay_period));
-      wait_cycles(100);
 
       // Block the flits to A and retrain it
       lmg_tb_log::info($sformatf("lsm_resync_timeout: flits from B to A port %0d destroyed, TRAINING %0d, HEARTBEAT %0d, REPLAY period %0d, software retrain of A",
                                  port, period, heartbeat, replay_period));
-      read_counter(TileA, port, CntTimerExpiry, expiry_base);
       lsm_snapshot(CntRetrain, retrain_base);
       lsm_snapshot(CntTrainingTimeout, timeout_base);
       lsm_snapshot(CntLostMessage, lost_base);
       stays_before = resync_stays[TileA][port];
       blocked_before = chan[TileB][port].blocked_words;
+
+      // Start traffic from A just before the block, so that flits stay unacknowledged
+      configure_traffic(TileA, port, 100, '1, 16, 32);
+      wait_cycles(60);
+      lmg_tb_log::info($sformatf("lsm_resync_timeout: A port %0d has %0d flits unacknowledged, %0d messages queued and %0d to generate at the block",
+                                 port, int'(probe_unacked[TileA][port]), src[TileA][port].queued(),
+                                 src[TileA][port].gen_remaining));
       chan[TileB][port].block_flits = 1'b1;
       reg_write(TileA, port_reg(port, RegPortCtrl), CtrlEnable | CtrlRetrain);
+      read_counter(TileA, port, CntTimerExpiry, expiry_base);
+      lmg_tb_log::info($sformatf("lsm_resync_timeout: A port %0d has %0d flits unacknowledged at the retrain request",
+                                 port, int'(probe_unacked[TileA][port])));
 
       // Wait for A to finish training and enter resync
       start = cycle;
