@@ -16,8 +16,8 @@ RTL of lmg_replay and lmg_rx_order. Two Murphi models live in ``dv/model``:
 takes a flit in every cycle, as in the link and default builds outside
 engine mode, so a backlog in the reorder RAM drains at two flits per slot.
 In ``pipe_stall`` (constant ``STALL`` set to 1) the stage may refuse a flit
-in any cycle. This covers the security build, whose stage drains in bursts
-of one flit per cycle at any sustained rate up to twice the line rate, and
+in any cycle. This covers the security build, whose stage refuses a flit
+while its keystream is not ready and otherwise takes one per cycle, and
 engine mode, which refuses the cycle after each presentation.
 
 Both models check the same properties. A message that a state does not expect
@@ -228,9 +228,10 @@ What the models leave out
   as a stage that may refuse a flit in any cycle. Its verdict one cycle
   after each presentation, tag failures and the second NAK of a failed flit
   are left out, and are checked by the receive ordering unit testbench
-  (phase 1b). ``pipe_stall`` lets the stage refuse without limit, so it
-  also holds for the keystream bursts at 8/7 of the line rate, and on a
-  quiet channel the stage takes at least the flit of cycle 0 of every slot.
+  (phase 1b). ``pipe_stall`` lets the stage refuse any cycle, so its result
+  holds whatever the sustained drain rate of the security build (8/7 of the
+  line rate), except that on a quiet channel the stage takes at least the
+  flit of cycle 0 of every slot, so that progress can be checked.
 * The bank conflict of the reorder RAM is left out. A store that meets a
   drain read in its bank is written one cycle later, but its slot counts as
   held from the store, so the conflict changes no state the protocol sees.
