@@ -76,6 +76,10 @@ module lmg_rx_reorder
   logic                          pass;
   logic                          fail;
   logic                          allow;
+  logic                          allow_straight;
+  logic                          discard;
+  logic        [   SlotBits-1:0] discard_slot;
+  logic                          discard_key_slot;
   logic                          accept;
   logic                          straight;
   logic                          store;
@@ -142,11 +146,13 @@ module lmg_rx_reorder
 
   assign accept          = arrival_data && in_window && !in_check && !slot_held;
 
-  // With the in-order check, read may run only one ahead of release, so a presentation is never
-  // followed by another in the next cycle. A failed verdict rewinds the read pointer and presents
-  // nothing either. A blocked flit at read is stored instead.
-  assign allow           = !(check_enable && present_q) && !fail;
-  assign straight        = accept && (header.seq == read_q) && (held_q == '0) && allow
+  // Held flits are presented back to back, each verdict one cycle behind its presentation, so
+  // read runs up to two ahead of release. A failed verdict presents nothing and discards the
+  // presentation behind it. A straight flit waits until no presentation is outstanding, so that
+  // a discarded flit is always a drained one and still lies in the RAM.
+  assign allow           = !fail;
+  assign allow_straight  = !(check_enable && present_q) && allow;
+  assign straight        = accept && (header.seq == read_q) && (held_q == '0) && allow_straight
                          && stage_ready[header.key_slot];
   assign store           = accept && !straight;
   assign drain           = !reinit && !(defer_q && (defer_slot_q[0] == read_q[0])) && read_held
@@ -195,9 +201,13 @@ module lmg_rx_reorder
     .rdata(bank_rdata[1])
   );
 
-  // Advance release on a pass; a fail leaves the slot empty and rewinds read to release
-  assign release_next = release_q + SeqBits'(pass);
-  assign read_next    = fail ? release_q : read_q + SeqBits'(straight || drain);
+  // Advance release on a pass. A fail leaves its own slot empty, holds the discarded flit behind
+  // it again and rewinds read to release.
+  assign discard          = fail && present_q;
+  assign discard_slot     = SlotBits'(release_q + 1'b1);
+  assign discard_key_slot = held_slot_q[discard_slot];
+  assign release_next     = release_q + SeqBits'(pass);
+  assign read_next        = fail ? release_q : read_q + SeqBits'(straight || drain);
 
   always_comb begin
     held_next = held_q;
@@ -206,6 +216,9 @@ module lmg_rx_reorder
     end
     if (drain) begin
       held_next[read_q[SlotBits-1:0]] = 1'b0;
+    end
+    if (discard) begin
+      held_next[discard_slot] = 1'b1;
     end
   end
 
@@ -276,7 +289,7 @@ module lmg_rx_reorder
       frontier_q <= frontier_next;
       held_q     <= held_next;
       present_q  <= straight || drain;
-      check_q    <= present_q;
+      check_q    <= out_valid;
       straight_q <= straight;
       if (renak_load) begin
         nak_pending_q <= 1'b1;
@@ -310,6 +323,7 @@ module lmg_rx_reorder
     end else begin
       for (int k = 0; k < 2; k++) begin
         held_count_q[k] <= held_count_q[k] + CountBits'(store && header.key_slot == 1'(k))
+                         + CountBits'(discard && discard_key_slot == 1'(k))
                          - CountBits'(drain && read_slot == 1'(k));
       end
     end
@@ -329,7 +343,7 @@ module lmg_rx_reorder
     end
   end
 
-  assign out_valid = present_q;
+  assign out_valid = present_q && !fail;
   assign out_body  = straight_q ? straight_body_q : bank_rdata[drain_bank_q];
 
   // Outputs
@@ -352,21 +366,22 @@ module lmg_rx_reorder
   assert property (@(posedge clk) disable iff (!rst_n) rx_flit.valid |=> !rx_flit.valid)
   else $error("lmg_rx_reorder: flits on consecutive cycles");
 
-  // Pointer order release <= read <= release + 1, release <= frontier <= top <= release + 256
+  // Pointer order release <= read <= release + 2, release <= frontier <= top <= release + 256
   assert property (@(posedge clk) disable iff (!rst_n) top_offset <= WindowSize)
   else $error("lmg_rx_reorder: top beyond the window");
 
   assert property (@(posedge clk) disable iff (!rst_n) frontier_offset <= top_offset)
   else $error("lmg_rx_reorder: NAK frontier beyond top");
 
-  assert property (@(posedge clk) disable iff (!rst_n) read_offset <= SeqBits'(1)
+  assert property (@(posedge clk) disable iff (!rst_n) read_offset <= SeqBits'(2)
                    && read_offset <= top_offset)
   else $error("lmg_rx_reorder: read pointer out of range");
 
-  // Read runs ahead of release only while a presented flit waits for its verdict
-  assert property (@(posedge clk) disable iff (!rst_n) read_offset != '0 |-> check_enable
-                   && (present_q || check_q))
-  else $error("lmg_rx_reorder: read ahead of release without a flit under check");
+  // Read runs ahead of release by the presentations that wait for their verdicts
+  assert property (@(posedge clk) disable iff (!rst_n) read_offset == (check_enable
+                   ? SeqBits'(present_q) + SeqBits'(check_q) : '0))
+  else $error("lmg_rx_reorder: read ahead of release by %0d with %0d flits under check",
+              read_offset, 32'(present_q) + 32'(check_q));
 
   // Release moves only on a passing verdict
   assert property (@(posedge clk) disable iff (!rst_n) !reinit && release_next != release_q |-> pass)
@@ -387,8 +402,17 @@ module lmg_rx_reorder
   assert property (@(posedge clk) disable iff (!rst_n) !(defer_q && store))
   else $error("lmg_rx_reorder: store while a deferred store waits");
 
-  assert property (@(posedge clk) disable iff (!rst_n) check_enable && present_q |=> !present_q)
-  else $error("lmg_rx_reorder: presentations on consecutive cycles with the in-order check");
+  assert property (@(posedge clk) disable iff (!rst_n) check_enable && straight |-> !present_q)
+  else $error("lmg_rx_reorder: straight flit behind an outstanding presentation");
+
+  // A discarded presentation is a drained flit, whose slot nothing else writes meanwhile
+  assert property (@(posedge clk) disable iff (!rst_n) discard |-> !straight_q
+                   && !held_q[discard_slot] && read_offset == SeqBits'(2))
+  else $error("lmg_rx_reorder: discarded presentation not a drained flit behind the failed one");
+
+  assert property (@(posedge clk) disable iff (!rst_n) discard && store |->
+                   header.seq[SlotBits-1:0] != discard_slot)
+  else $error("lmg_rx_reorder: store into the slot of a discarded flit");
 
   // A deferred store is held and never the flit at read
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -444,12 +468,13 @@ module lmg_rx_reorder
     end
   end
 
-  // Presentation n after reset or re-initialization, counting passes only, is sequence n
+  // Presentation n after reset or re-initialization, counting passes and the flit under check,
+  // is sequence n
   a_deliver_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> check_out_seq_q == check_delivered_q)
+    out_valid |-> check_out_seq_q == check_delivered_q + SeqBits'(check_enable && check_q))
   else $error("lmg_rx_reorder: sequence %0d presented as delivery %0d", check_out_seq_q,
-              check_delivered_q);
+              check_delivered_q + SeqBits'(check_enable && check_q));
 
   a_release_counts_passes :
   assert property (@(posedge clk) disable iff (!rst_n)

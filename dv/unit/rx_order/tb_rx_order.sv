@@ -91,8 +91,31 @@ module tb_rx_order;
   int         renak_cancels = 0;
   bit         renak_due[int];
 
+  // A stall refuses both key slots or, as a key-slot mismatch in the security stage does, only
+  // one of them
   always @(negedge clk) begin
-    stage_ready = (stage_registered && (($urandom % 1000) < stall_permille)) ? 2'b00 : 2'b11;
+    if (stage_registered && (($urandom % 1000) < stall_permille)) begin
+      stage_ready = 2'(1 + ($urandom % 3)) ^ 2'b11;
+    end else begin
+      stage_ready = 2'b11;
+    end
+  end
+
+  // Count presentations on consecutive cycles, failed verdicts that discard the presentation
+  // behind them, and refusals of the key slot of a held flit at read right behind a presentation
+  int   back_to_back = 0;
+  int   discards = 0;
+  int   burst_refusals = 0;
+  logic stage_valid_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && !link.reinit && stage_registered) begin
+      if (stage_valid && stage_valid_q) back_to_back++;
+      if (dut.u_reorder.discard) discards++;
+      if (dut.u_reorder.present_q && dut.u_reorder.read_held
+          && !stage_ready[dut.u_reorder.read_slot]) burst_refusals++;
+    end
+    stage_valid_q <= stage_valid;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -1152,6 +1175,10 @@ module tb_rx_order;
              tag_fails, renaks, renak_cancels, renak_due.size());
     $display("[%0d] %0d tag failures: %0d NAKed again, %0d replaced by an arriving copy", cycle,
              tag_fails, renaks, renak_cancels);
+    $display("[%0d] %0d back-to-back presentations, %0d discarded behind a failed verdict, %0d key-slot refusals mid-burst",
+             cycle, back_to_back, discards, burst_refusals);
+    if (back_to_back < 100 || discards < 2 || burst_refusals < 10)
+      $fatal(1, "phase 1b: expected at least 100 back-to-back presentations, 2 discards and 10 key-slot refusals mid-burst");
 
     // Engine mode, VC 2 on red_granules
     engine           = 1'b1;
