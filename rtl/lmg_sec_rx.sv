@@ -33,8 +33,13 @@ module lmg_sec_rx
   output logic                                   tag_error
 );
 
-  localparam int unsigned FifoDepth = 2;
-  localparam int unsigned Lookahead = 12;
+  // Streams are stored ahead while the reorder head waits on a hole, so that the backlog behind
+  // it drains at one flit per cycle for up to StoreDepth flits. The look-ahead adds the streams
+  // that are still inside the AES pipelines.
+  localparam int unsigned StoreDepth = 16;
+  localparam int unsigned IndexBits = $clog2(StoreDepth);
+  localparam int unsigned CountBits = IndexBits + 1;
+  localparam int unsigned Lookahead = StoreDepth + 10;
   localparam int unsigned DiffBits = 12;
 
   typedef struct packed {
@@ -51,8 +56,16 @@ module lmg_sec_rx
   logic [ExtSeqBits-1:0]  ahead;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [EpochBits-1:0]   epoch_q;
-  entry_t [FifoDepth-1:0] fifo_q;
-  logic   [FifoDepth-1:0] fifo_valid_q;
+  entry_t [StoreDepth-1:0] store_q;
+  logic   [IndexBits-1:0]  head_q;
+  logic   [CountBits-1:0]  count_q;
+  logic   [CountBits-1:0]  keep;
+  logic   [IndexBits-1:0]  present_index;
+  logic   [IndexBits-1:0]  avail_index;
+  logic   [IndexBits-1:0]  push_index;
+  logic   [CountBits-1:0]  avail_position;
+  entry_t                  present;
+  logic                    discard;
   logic                   check_q;
   logic                   check_slot_q;
   logic                   pass_q;
@@ -66,7 +79,6 @@ module lmg_sec_rx
   logic                   avail_slot;
   logic                   mismatch;
   logic                   flush;
-  logic                   keep_head;
   logic                   head_ok;
   logic                   tag_ok;
   logic                   pass;
@@ -83,13 +95,18 @@ module lmg_sec_rx
   logic                   ks_ready;
   logic                   ks_current;
 
-  // A flit is under check in the cycle it is presented and in the verdict cycle after it
-  assign busy = in_valid || check_q;
-  assign pop  = check_q && pass_q;
+  // A flit is under check in the cycle it is presented and in the verdict cycle after it. The
+  // head of the store belongs to the release point, and every flit under check holds one entry
+  // until it passes.
+  assign busy    = in_valid || check_q;
+  assign pop     = check_q && pass_q;
+  assign discard = check_q && !pass_q;
 
-  // Stream for the next flit to present: the head, or the entry behind a passing head
-  assign avail_valid = check_q ? fifo_valid_q[1] : (fifo_valid_q[0] && !in_valid);
-  assign avail_slot  = check_q ? fifo_q[1].slot : fifo_q[0].slot;
+  // Stream for the next flit to present, behind those under check
+  assign avail_position = CountBits'(check_q) + CountBits'(in_valid);
+  assign avail_index    = head_q + IndexBits'(avail_position);
+  assign avail_valid    = count_q > avail_position;
+  assign avail_slot     = store_q[avail_index].slot;
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
@@ -97,22 +114,28 @@ module lmg_sec_rx
     end
   end
 
-  // Restart generation when the flit at read names another key slot than predicted
-  assign mismatch  = !busy && next_valid && fifo_valid_q[0] && fifo_q[0].slot != next_slot;
-  assign flush     = reinit || key_change || mismatch;
-  assign keep_head = fifo_valid_q[0] && (in_valid || (check_q && !pass_q));
+  // Restart generation when the flit at read names another key slot than predicted. A flush
+  // keeps the entries of the flits under check, because a failed flit comes back under the same
+  // key and a presented one is checked in the next cycle.
+  assign mismatch = !busy && next_valid && count_q != '0 && store_q[head_q].slot != next_slot;
+  assign flush    = reinit || key_change || mismatch;
+  assign keep     = CountBits'(check_q) + CountBits'(in_valid);
 
-  // Compare the folded tag with E(K, J0) and decrypt with the head stream
-  assign head_ok = fifo_valid_q[0] && fifo_q[0].ext == release_ext_q
-                && fifo_q[0].slot == in_body.key_slot;
-  assign tag_ok  = in_body.slots[TagSlot] == fifo_q[0].stream[0];
+  // Compare the folded tag with E(K, J0) and decrypt with the stream behind any flit in its
+  // verdict cycle
+  assign present_index = head_q + IndexBits'(check_q);
+  assign present       = store_q[present_index];
+  assign head_ok = count_q > CountBits'(check_q)
+                && present.ext == release_ext_q + ExtSeqBits'(check_q)
+                && present.slot == in_body.key_slot;
+  assign tag_ok  = in_body.slots[TagSlot] == present.stream[0];
   assign pass    = head_ok && tag_ok;
 
   always_comb begin
     plain                = in_body;
     plain.slots[TagSlot] = '0;
     for (int s = 0; s < DataSlots; s++) begin
-      plain.slots[s] = in_body.slots[s] ^ fifo_q[0].stream[s+1];
+      plain.slots[s] = in_body.slots[s] ^ present.stream[s+1];
     end
   end
 
@@ -184,41 +207,37 @@ module lmg_sec_rx
     .out_ready (ks_ready)
   );
 
-  // Park finished streams in release order; a full queue stalls the whole generator
+  // Store finished streams in release order; a full store stalls the whole generator
   assign ks_current = ks_req.epoch == epoch_q && !flush;
-  assign push       = ks_valid && ks_current && (!fifo_valid_q[FifoDepth-1] || pop);
+  assign push       = ks_valid && ks_current && (count_q != CountBits'(StoreDepth) || pop);
   assign ks_ready   = !(ks_valid && ks_current) || push;
+  assign push_index = head_q + IndexBits'(count_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gen_ext_q    <= '0;
-      epoch_q      <= '0;
-      fifo_valid_q <= '0;
+      gen_ext_q <= '0;
+      epoch_q   <= '0;
+      head_q    <= '0;
+      count_q   <= '0;
+    end else if (reinit) begin
+      gen_ext_q <= '0;
+      epoch_q   <= epoch_q + 1'b1;
+      head_q    <= '0;
+      count_q   <= '0;
     end else if (flush) begin
-      epoch_q      <= epoch_q + 1'b1;
-      fifo_valid_q <= {1'b0, keep_head && !reinit};
-      gen_ext_q    <= reinit ? '0 : (keep_head ? release_ext_q + 1'b1 : release_ext_next);
+      epoch_q   <= epoch_q + 1'b1;
+      head_q    <= head_q + IndexBits'(pop);
+      count_q   <= keep - CountBits'(pop);
+      gen_ext_q <= release_ext_q + ExtSeqBits'(keep);
     end else begin
       if (issue_valid && issue_ready) gen_ext_q <= gen_ext_q + 1'b1;
-      if (pop && push) begin
-        fifo_valid_q <= fifo_valid_q;
-      end else if (pop) begin
-        fifo_valid_q <= {1'b0, fifo_valid_q[1]};
-      end else if (push) begin
-        fifo_valid_q <= {fifo_valid_q[0], 1'b1};
-      end
+      head_q  <= head_q + IndexBits'(pop);
+      count_q <= count_q + CountBits'(push) - CountBits'(pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop) begin
-      fifo_q[0] <= (push && !fifo_valid_q[1]) ? '{ext: ks_req.ext, slot: ks_req.slot,
-                                                  stream: ks_stream} : fifo_q[1];
-      if (push && fifo_valid_q[1]) fifo_q[1] <= '{ext: ks_req.ext, slot: ks_req.slot,
-                                                  stream: ks_stream};
-    end else if (push) begin
-      fifo_q[fifo_valid_q[0]] <= '{ext: ks_req.ext, slot: ks_req.slot, stream: ks_stream};
-    end
+    if (push) store_q[push_index] <= '{ext: ks_req.ext, slot: ks_req.slot, stream: ks_stream};
   end
 
   // Outputs
@@ -236,9 +255,10 @@ module lmg_sec_rx
   end
 
 `ifndef SYNTHESIS
-  // Presentations come at most every other cycle, and only with the stream at the head
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |=> !in_valid)
-  else $error("lmg_sec_rx: presentations on consecutive cycles");
+  // Nothing is presented in the cycle of a failed verdict, and every presentation finds its
+  // stream
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !discard)
+  else $error("lmg_sec_rx: flit presented in the cycle of a failed verdict");
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> head_ok)
   else $error("lmg_sec_rx: flit presented without its keystream");
 
@@ -251,16 +271,24 @@ module lmg_sec_rx
   assert property (@(posedge clk) disable iff (!rst_n) release_ext_q[SeqBits-1:0] == release_seq)
   else $error("lmg_sec_rx: extended release apart from the reorder release");
 
-  // Keystream in release order
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_valid_q[0] && !check_q |->
-                   fifo_q[0].ext == release_ext_q)
+  // Keystream in release order, entry i of the store for release point + i
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= CountBits'(StoreDepth))
+  else $error("lmg_sec_rx: stream store over full");
+  assert property (@(posedge clk) disable iff (!rst_n) count_q != '0 |->
+                   store_q[head_q].ext == release_ext_q)
   else $error("lmg_sec_rx: head stream is not for the release point");
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_valid_q[1] |-> fifo_valid_q[0]
-                   && fifo_q[1].ext == fifo_q[0].ext + 1'b1)
-  else $error("lmg_sec_rx: parked streams out of order");
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> ks_req.ext == (fifo_valid_q[1]
-                   ? fifo_q[1].ext + 1'b1 : (fifo_valid_q[0] ? fifo_q[0].ext + 1'b1 : release_ext_q)))
-  else $error("lmg_sec_rx: stream parked out of order");
+  for (genvar i = 1; i < StoreDepth; i++) begin : g_order_check
+    assert property (@(posedge clk) disable iff (!rst_n) count_q > CountBits'(i) |->
+                     store_q[head_q+IndexBits'(i)].ext == store_q[head_q+IndexBits'(i-1)].ext + 1'b1)
+    else $error("lmg_sec_rx: stored streams out of order at entry %0d", i);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> ks_req.ext ==
+                   release_ext_q + ExtSeqBits'(count_q))
+  else $error("lmg_sec_rx: stream stored out of order");
+
+  // The flits under check keep their entries across a flush
+  assert property (@(posedge clk) disable iff (!rst_n) flush && !reinit |-> count_q >= keep)
+  else $error("lmg_sec_rx: flush drops the stream of a flit under check");
 `endif
 
 endmodule

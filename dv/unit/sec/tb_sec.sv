@@ -12,6 +12,8 @@ module tb_sec;
   localparam int KeySetBits = 256 + 32;
   localparam int WatchdogCycles = 200000;
   localparam int FirstSlotOne = 1100;
+  localparam int HeldAcross = FirstSlotOne - 10;
+  localparam int SentBeforeHeld = 4;
   localparam int FirstAfterReinit = 1240;
   localparam int FirstSameSlot = 1260;
   localparam int BehindWrap = 1020;
@@ -106,6 +108,9 @@ module tb_sec;
   arrival_t               arrivals     [$];
   int                     tag_slots_checked;
   int                     duplicates_seen;
+  int                     back_to_back;
+  int                     discards_seen;
+  int                     burst_mismatches;
   int                     slot_key_set [4];
 
   lmg_sec u_dut (
@@ -416,6 +421,21 @@ module tb_sec;
     if (rst_n && duplicate) duplicates_seen++;
   end
 
+  // Count presentations on consecutive cycles, failed verdicts that discard the presentation
+  // behind them, and key-slot mismatches with flits still held behind the release point
+  logic stage_valid_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= stage_valid;
+      if (stage_valid && stage_valid_q) back_to_back++;
+      if (u_reorder.discard) discards_seen++;
+      if (u_dut.u_rx.mismatch && u_reorder.held_q != '0) burst_mismatches++;
+    end
+  end
+
   // Transmit latency of the first flit after a key load, handshake to output valid
   always @(posedge clk) begin
     if (rst_n && tx_in.valid && tx_in_ready && tx_first_cycle < 0) tx_first_cycle = cycle;
@@ -492,6 +512,24 @@ module tb_sec;
     repeat (10) @(negedge clk);
   endtask
 
+  // Wait for the transmit side and for every receive flit in front of a held-back one
+  task automatic wait_held(input logic [63:0] ext);
+    int waited;
+    waited = 0;
+    while (tx_expect.size() != 0 || rx_next_ext != ext) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "tb_sec: %0d transmit flits and receive from %0d, before %0d held back, never came out",
+                                tx_expect.size(), rx_next_ext, ext);
+    end
+    repeat (10) @(negedge clk);
+    if (u_dut.u_rx.count_q != 5'(u_dut.u_rx.StoreDepth))
+      $fatal(1, "tb_sec: %0d streams stored while the release point waits, expected %0d",
+             u_dut.u_rx.count_q, u_dut.u_rx.StoreDepth);
+    $display("tb_sec: cycle %0d release waits at %0d with %0d streams stored", cycle, ext,
+             u_dut.u_rx.count_q);
+  endtask
+
   task automatic expect_status(input logic [31:0] mask, input logic [31:0] value, input string what);
     logic [31:0] status;
     reg_read(AddrStatus, status);
@@ -523,6 +561,9 @@ module tb_sec;
     $display("tb_sec: %0d records and %0d key sets read from %s", NumRecords, NumKeySets, vector_dir);
 
     cycle = 0;
+    back_to_back = 0;
+    discards_seen = 0;
+    burst_mismatches = 0;
     tx_checked = 0;
     rx_checked = 0;
     tag_errors_seen = 0;
@@ -563,7 +604,8 @@ module tb_sec;
     tx_in.valid = 1'b0;
     $display("tb_sec: transmit held off without keys");
 
-    // Phase 1: slot 0, 1100 flits across the sequence wrap, transmit and receive together
+    // Phase 1: slot 0, 1100 flits across the sequence wrap, transmit and receive together. One
+    // flit stays back until slot 1 flits are held behind it in phase 2.
     load_key(0, 0);
     load_key(2, 0);
     repeat (40) @(negedge clk);
@@ -573,13 +615,13 @@ module tb_sec;
       end
       begin
         for (int i = 0; i < FirstSlotOne; i++) begin
-          send_rx(i, 0, (i % 7 == 3) ? 3 : 0);
+          if (i != HeldAcross) send_rx(i, 0, (i % 7 == 3) ? 3 : 0);
           if (i == 500) send_rx_null(SeqBits'(501));
           if (i == BehindWrapAfter) send_behind_wrap(BehindWrap);
         end
       end
     join
-    wait_drained();
+    wait_held(records[HeldAcross].ext);
     if (tx_latency != 2) $fatal(1, "tb_sec: transmit latency %0d cycles, expected 2", tx_latency);
     $display("tb_sec: phase 1 done, transmit latency %0d cycles, receive latency up to %0d cycles",
              tx_latency, rx_latency_max);
@@ -598,7 +640,10 @@ module tb_sec;
     refused_load(0, "transmit slot 0 is not free");
     ack_enable = 1'b1;
     ack_seq_sent = SeqBits'(FirstSlotOne);
-    for (int i = FirstSlotOne; i < FirstSlotOne + 20; i++) order.push_back(i);
+    for (int i = FirstSlotOne; i < FirstSlotOne + 20; i++) begin
+      order.push_back(i);
+      if (i == FirstSlotOne + SentBeforeHeld - 1) order.push_back(HeldAcross);
+    end
     order.push_back(-1120);
     for (int i = 1121; i < 1125; i++) order.push_back(i);
     order.push_back(-2125);
@@ -629,6 +674,11 @@ module tb_sec;
     if (renaks_seen != renaks_expected || renaks_expected != 2)
       $fatal(1, "tb_sec: %0d of %0d failed flits NAKed again, expected 2", renaks_seen, renaks_expected);
     $display("tb_sec: %0d failed flits NAKed again", renaks_seen);
+    if (back_to_back < 10 || discards_seen == 0 || burst_mismatches == 0)
+      $fatal(1, "tb_sec: %0d back-to-back presentations, %0d discarded behind a failed verdict, %0d key-slot mismatches mid-burst, expected at least 10, 1 and 1",
+             back_to_back, discards_seen, burst_mismatches);
+    $display("tb_sec: %0d back-to-back presentations, %0d discarded behind a failed verdict, %0d key-slot mismatches mid-burst",
+             back_to_back, discards_seen, burst_mismatches);
 
     // Receive slot 0 is no longer used, so it loads again, and slot 1 stays valid
     load_key(2, 0);
@@ -711,7 +761,7 @@ module tb_sec;
       $fatal(1, "tb_sec: %0d tag errors, expected %0d", tag_errors_seen, tag_errors_expected);
 
     // Phase 4: re-initialization with streams under slot 0 looked ahead, and slot 0 again after it
-    if (!(u_dut.u_rx.fifo_valid_q[0] && u_dut.u_rx.fifo_q[0].slot == 1'b0))
+    if (!(u_dut.u_rx.count_q != '0 && u_dut.u_rx.store_q[u_dut.u_rx.head_q].slot == 1'b0))
       $fatal(1, "tb_sec: no receive stream under slot 0 looked ahead before the re-initialization");
     if (!(u_dut.u_tx.fifo_valid_q[0] && u_dut.u_tx.fifo_q[0].req.slot == 1'b0))
       $fatal(1, "tb_sec: no transmit stream under slot 0 looked ahead before the re-initialization");
