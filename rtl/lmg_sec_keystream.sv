@@ -17,47 +17,75 @@ module lmg_sec_keystream
   input  logic                                out_ready
 );
 
-  localparam int unsigned SecondBlocks = StreamBlocks - AesLanes;
+  localparam int unsigned OffsetBits = $clog2(StreamBlocks);
+  localparam int unsigned LaneIndexBits = $clog2(AesLanes);
 
+  // Lanes from lane 0 to the end of the stream at the block offset carry that stream, and the
+  // lanes after it carry the first blocks of the next one
   typedef struct packed {
-    logic         valid;
-    logic         second;
-    lmg_sec_req_t req;
+    logic                 current;
+    lmg_sec_req_t         current_req;
+    logic [OffsetBits-1:0] offset;
+    logic                 next;
   } meta_t;
 
   logic                                enable;
-  logic                                second_q;
-  lmg_sec_req_t                        held_q;
-  lmg_sec_req_t                        issue_req;
-  logic                                issue_valid;
+  logic                                current_q;
+  lmg_sec_req_t                        current_req_q;
+  logic           [OffsetBits-1:0]      offset_q;
+  logic           [OffsetBits:0]        remaining;
+  logic                                room;
+  logic                                take;
   logic           [AesLanes-1:0]       lane_slot;
   lmg_sec_block_t [AesLanes-1:0]       lane_block;
   lmg_sec_block_t [AesLanes-1:0]       lane_out;
   meta_t          [AesRounds-1:0]      meta_q;
   meta_t                               meta_in;
   meta_t                               meta_out;
-  lmg_sec_block_t [AesLanes-1:0]       first_q;
+  logic           [OffsetBits:0]        out_remaining;
+  logic                                out_ends;
+  lmg_sec_block_t [StreamBlocks-1:0]   partial_q;
   logic                                out_valid_q;
   lmg_sec_req_t                        out_req_q;
   lmg_sec_stream_t                     out_stream_q;
 
   // Stall the whole array while a finished stream waits
-  assign enable    = !out_valid_q || out_ready;
-  assign req_ready = enable && !second_q;
+  assign enable = !out_valid_q || out_ready;
 
-  // Issue counters 1 to 8 in the first cycle and 9 to 14 in the second
-  assign issue_valid = second_q || (req_valid && req_ready);
-  assign issue_req   = second_q ? held_q : req;
+  // Take the next request when lanes are left over after the current stream. Blocks then
+  // issue back to back, four streams in seven cycles.
+  assign remaining = (OffsetBits + 1)'(StreamBlocks) - (OffsetBits + 1)'(offset_q);
+  assign room      = !current_q || remaining < (OffsetBits + 1)'(AesLanes);
+  assign req_ready = enable && room;
+  assign take      = req_valid && req_ready;
 
   always_comb begin
-    for (int l = 0; l < AesLanes; l++) begin
-      lane_slot[l]  = issue_req.slot;
-      lane_block[l] = counter_block(salt[issue_req.slot], issue_req.ext,
-                                    32'(second_q ? AesLanes + l + 1 : l + 1));
+    meta_in = '0;
+    if (current_q) begin
+      meta_in.current     = 1'b1;
+      meta_in.current_req = current_req_q;
+      meta_in.offset      = offset_q;
+      meta_in.next        = take;
+    end else begin
+      meta_in.current     = take;
+      meta_in.current_req = req;
     end
   end
 
-  assign meta_in = '{valid: issue_valid && enable, second: second_q, req: issue_req};
+  // Counter block of each lane, counters 1 to 14 of its stream
+  always_comb begin
+    for (int l = 0; l < AesLanes; l++) begin
+      if (!meta_in.current || 32'(meta_in.offset) + 32'(l) < 32'(StreamBlocks)) begin
+        lane_slot[l]  = meta_in.current_req.slot;
+        lane_block[l] = counter_block(salt[meta_in.current_req.slot], meta_in.current_req.ext,
+                                      32'(meta_in.offset) + 32'(l) + 32'd1);
+      end else begin
+        lane_slot[l]  = req.slot;
+        lane_block[l] = counter_block(salt[req.slot], req.ext,
+                                      32'(meta_in.offset) + 32'(l) + 32'd1 - 32'(StreamBlocks));
+      end
+    end
+  end
 
   for (genvar l = 0; l < AesLanes; l++) begin : g_lane
     lmg_sec_aes_pipe u_pipe (
@@ -70,17 +98,23 @@ module lmg_sec_keystream
     );
   end
 
-  // Track issue phase and request
+  // Track the stream being issued and its next block
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      second_q <= 1'b0;
-      held_q   <= '0;
+      current_q     <= 1'b0;
+      current_req_q <= '0;
+      offset_q      <= '0;
     end else if (enable) begin
-      if (second_q) begin
-        second_q <= 1'b0;
-      end else if (req_valid) begin
-        second_q <= 1'b1;
-        held_q   <= req;
+      if (!current_q) begin
+        current_q     <= take;
+        current_req_q <= req;
+        offset_q      <= OffsetBits'(AesLanes);
+      end else if (remaining > (OffsetBits + 1)'(AesLanes)) begin
+        offset_q <= offset_q + OffsetBits'(AesLanes);
+      end else begin
+        current_q     <= take;
+        current_req_q <= req;
+        offset_q      <= OffsetBits'((OffsetBits + 1)'(AesLanes) - remaining);
       end
     end
   end
@@ -95,11 +129,23 @@ module lmg_sec_keystream
     end
   end
 
-  assign meta_out = meta_q[AesRounds-1];
+  assign meta_out      = meta_q[AesRounds-1];
+  assign out_remaining = (OffsetBits + 1)'(StreamBlocks) - (OffsetBits + 1)'(meta_out.offset);
+  assign out_ends      = meta_out.current && out_remaining <= (OffsetBits + 1)'(AesLanes);
 
-  // Collect the two halves of a stream
+  // Collect the blocks of a stream, finishing one and starting the next in the same cycle
   always_ff @(posedge clk) begin
-    if (enable && meta_out.valid && !meta_out.second) first_q <= lane_out;
+    if (enable && meta_out.current) begin
+      if (out_ends) begin
+        for (int b = 0; b < AesLanes; b++) begin
+          if (32'(b) + 32'(out_remaining) < 32'(AesLanes)) begin
+            partial_q[b] <= lane_out[b+int'(out_remaining)];
+          end
+        end
+      end else begin
+        for (int l = 0; l < AesLanes; l++) partial_q[int'(meta_out.offset)+l] <= lane_out[l];
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,15 +153,17 @@ module lmg_sec_keystream
       out_valid_q <= 1'b0;
       out_req_q   <= '0;
     end else if (enable) begin
-      out_valid_q <= meta_out.valid && meta_out.second;
-      if (meta_out.valid && meta_out.second) out_req_q <= meta_out.req;
+      out_valid_q <= out_ends;
+      if (out_ends) out_req_q <= meta_out.current_req;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (enable && meta_out.valid && meta_out.second) begin
-      for (int b = 0; b < AesLanes; b++) out_stream_q[b] <= first_q[b];
-      for (int b = 0; b < SecondBlocks; b++) out_stream_q[AesLanes+b] <= lane_out[b];
+    if (enable && out_ends) begin
+      for (int b = 0; b < StreamBlocks; b++) begin
+        out_stream_q[b] <= (32'(b) < 32'(meta_out.offset)) ? partial_q[b]
+                         : lane_out[LaneIndexBits'(b-int'(meta_out.offset))];
+      end
     end
   end
 
@@ -124,9 +172,13 @@ module lmg_sec_keystream
   assign out_stream = out_stream_q;
 
 `ifndef SYNTHESIS
-  // No request is taken while the second half issues
-  assert property (@(posedge clk) disable iff (!rst_n) second_q |-> !req_ready)
-  else $error("lmg_sec_keystream: request taken in the second issue cycle");
+  // A request is taken only with lanes left over after the current stream
+  assert property (@(posedge clk) disable iff (!rst_n) req_ready |-> room)
+  else $error("lmg_sec_keystream: request taken with no lane free for it");
+  assert property (@(posedge clk) disable iff (!rst_n) current_q |-> 32'(offset_q) < 32'(StreamBlocks))
+  else $error("lmg_sec_keystream: block offset past the stream");
+  assert property (@(posedge clk) disable iff (!rst_n) meta_out.next |-> out_ends)
+  else $error("lmg_sec_keystream: next stream started before the current one ends");
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
       out_req
   ))

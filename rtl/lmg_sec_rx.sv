@@ -34,9 +34,10 @@ module lmg_sec_rx
 );
 
   // Streams are stored ahead while the reorder head waits on a hole, so that the backlog behind
-  // it drains at one flit per cycle for up to StoreDepth flits. The look-ahead adds the streams
-  // that are still inside the AES pipelines.
-  localparam int unsigned StoreDepth = 16;
+  // it drains at one flit per cycle. A hole waits about 60 cycles for its replay at a channel
+  // delay of 16, so about 30 flits queue behind it. The look-ahead adds the streams that are
+  // still inside the AES pipelines.
+  localparam int unsigned StoreDepth = 32;
   localparam int unsigned IndexBits = $clog2(StoreDepth);
   localparam int unsigned CountBits = IndexBits + 1;
   localparam int unsigned Lookahead = StoreDepth + 10;

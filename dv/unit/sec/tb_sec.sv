@@ -111,6 +111,8 @@ module tb_sec;
   int                     back_to_back;
   int                     discards_seen;
   int                     burst_mismatches;
+  int                     stream_cycles [$];
+  int                     stream_span_min;
   int                     slot_key_set [4];
 
   lmg_sec u_dut (
@@ -433,6 +435,12 @@ module tb_sec;
       if (stage_valid && stage_valid_q) back_to_back++;
       if (u_reorder.discard) discards_seen++;
       if (u_dut.u_rx.mismatch && u_reorder.held_q != '0) burst_mismatches++;
+      if (u_dut.u_rx.ks_valid && u_dut.u_rx.ks_ready) begin
+        stream_cycles.push_back(int'(cycle));
+        if (stream_cycles.size() > 9) void'(stream_cycles.pop_front());
+        if (stream_cycles.size() == 9 && stream_cycles[8] - stream_cycles[0] < stream_span_min)
+          stream_span_min = stream_cycles[8] - stream_cycles[0];
+      end
     end
   end
 
@@ -523,7 +531,7 @@ module tb_sec;
                                 tx_expect.size(), rx_next_ext, ext);
     end
     repeat (10) @(negedge clk);
-    if (u_dut.u_rx.count_q != 5'(u_dut.u_rx.StoreDepth))
+    if (int'(u_dut.u_rx.count_q) != int'(u_dut.u_rx.StoreDepth))
       $fatal(1, "tb_sec: %0d streams stored while the release point waits, expected %0d",
              u_dut.u_rx.count_q, u_dut.u_rx.StoreDepth);
     $display("tb_sec: cycle %0d release waits at %0d with %0d streams stored", cycle, ext,
@@ -564,6 +572,7 @@ module tb_sec;
     back_to_back = 0;
     discards_seen = 0;
     burst_mismatches = 0;
+    stream_span_min = 1000000;
     tx_checked = 0;
     rx_checked = 0;
     tag_errors_seen = 0;
@@ -798,6 +807,9 @@ module tb_sec;
     $display("tb_sec: receive latency %0d to %0d cycles, first half to in-order output, %0d refused loads",
              rx_latency_min, rx_latency_max, refusals);
     if (refusals != 5) $fatal(1, "tb_sec: %0d refused loads, expected 5", refusals);
+    $display("tb_sec: fastest eight receive keystreams in %0d cycles", stream_span_min);
+    if (stream_span_min > 14)
+      $fatal(1, "tb_sec: eight receive keystreams took at least %0d cycles, expected 14", stream_span_min);
     $display("PASS tb_sec");
     $finish;
   end
