@@ -737,13 +737,17 @@ Receive order of checks
 The receiver keeps ciphertext in its reorder buffer and authenticates each data flit at the
 in-order point, just before its granules are unpacked, in sequence order. The rules are:
 
-* Keystream is generated in release order ahead of need. A flit waits for keystream only after
-  a key-slot change (the first flit under the other slot, or a key load) or a
-  re-initialization. Nothing is queued before the reorder buffer.
+* Keystream is generated in release order ahead of need, and up to 32 streams are stored
+  ahead of the release point. A flit waits for keystream only after a key-slot change (the
+  first flit under the other slot, or a key load), after a re-initialization or once a backlog
+  has used up the stored streams. Nothing is queued before the reorder buffer.
+* The in-order point checks one flit per cycle while stored keystream lasts, so a backlog
+  behind a replayed hole drains at twice the line rate, and 8/7 of the line rate sustained.
 * The release pointer, and so the ACK, moves past a flit only after its tag has passed.
 * A flit that fails its tag at the in-order point is discarded. Its reorder slot stays empty,
   so it becomes the hole at release, and the receiver NAKs its sequence again (once per
-  failure, unless a copy of it arrives first). It is counted in ``TAG_ERRORS`` and in the
+  failure, unless a copy of it arrives first). A flit checked right behind it is checked again
+  after the replay. It is counted in ``TAG_ERRORS`` and in the
   port's ``tag_error`` counter and sets ``IRQ_STATUS`` bit 0. No granule of a failing flit
   reaches a receive buffer or the reduction engine.
 * A flit that passes leaves the security unit with slot 13 cleared to zero, so that neither

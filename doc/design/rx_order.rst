@@ -91,7 +91,8 @@ of 32 and a power of two).
    * - ``stage_valid``, ``stage_body``
      - out
      - ``logic``, ``lmg_body_t``
-     - Flit presented to the in-order stage, in release order
+     - Flit presented to the in-order stage, in release order. ``stage_valid`` is low in the
+       cycle of a failed verdict, which withdraws the presentation behind the failed flit
    * - ``verdict_pass``
      - in
      - ``logic``
@@ -122,8 +123,8 @@ Sequence check
 
 The reorder block keeps four pointers modulo 1024. ``read`` is the next sequence to present to
 the in-order stage. ``release`` is the next sequence whose verdict is still to come, and it is
-sent back as the cumulative ACK. ``read`` runs one ahead of ``release`` only while a presented
-flit waits for its verdict. ``top`` is one past the highest sequence seen. The NAK frontier lies between them and marks how far the gap has been NAKed.
+sent back as the cumulative ACK. ``read`` runs ahead of ``release`` by the presented flits that
+wait for their verdicts, at most two. ``top`` is one past the highest sequence seen. The NAK frontier lies between them and marks how far the gap has been NAKed.
 A bit map of 256 entries says which reorder RAM slots hold a flit. Only flits with ``valid``
 and ``good`` set are looked at. The table gives the action for a data flit with sequence s,
 where the offset is ``s - release`` modulo 1024.
@@ -163,9 +164,9 @@ flit, duplicates included.
 
 A flit at ``read`` goes straight only while the reorder RAM holds nothing, the in-order
 stage is ready for its key slot and no verdict fails in this cycle. With the in-order check
-(``check_enable`` high) a flit is also never presented in the cycle after a presentation,
-because ``read`` may run only one ahead of ``release``. Otherwise the flit is written to the
-reorder RAM and drained from there. The drain reads the slot at ``read`` whenever it is held,
+(``check_enable`` high) a straight flit also waits until no presentation is outstanding, so
+that a withdrawn presentation is always a drained flit that is still in the RAM. Otherwise the
+flit is written to the reorder RAM and drained from there. The drain reads the slot at ``read`` whenever it is held,
 the in-order stage is ready for the held flit's key slot (kept in a bit map beside the held
 map) and the same conditions hold.
 
@@ -180,13 +181,19 @@ arrivals and halve its rate.
 
 Without the in-order check nothing else limits the drain. In engine mode ``lmg_rx_order``
 lowers the stage-ready inputs of the reorder block in the cycle after each presentation, because
-the reduction engine takes one half flit per cycle. In the security build the in-order stage
-takes at most one flit every other cycle, as above, and delivers at most 8/7 of the line rate.
+the reduction engine takes one half flit per cycle. In the security build the drain runs at one
+flit per cycle while the in-order stage has keystream stored ahead, and at 8/7 of the line rate
+after that (see the security unit notes).
 
 In the security build the verdict of each presented flit comes one cycle after the
-presentation, so the ACK moves one cycle later than without security. A pass moves
-``release`` to ``read``. A fail moves ``read`` back to ``release`` and leaves the slot empty,
+presentation, so the ACK moves one cycle later than without security. Presentations can follow
+each other in every cycle, so ``read`` runs up to two ahead of ``release``. A pass moves
+``release`` on by one. A fail moves ``read`` back to ``release`` and leaves the slot empty,
 because the drain already cleared it, so the failed sequence is the hole at ``release``. The
+flit presented in the cycle of the fail is withdrawn (``out_valid`` is the presentation register
+gated by the failed verdict) and marked held again, so it drains after the replay of the
+failed flit. Nothing can overwrite its slot meanwhile, because an arrival with its sequence
+lies below ``read`` and counts as a duplicate. The
 failed sequence is then NAKed again, ahead of the frontier walk, unless a copy of it arrives
 first. The frontier itself does not move back, so no hole it has passed is NAKed a second
 time.
@@ -324,12 +331,14 @@ Assertions
 
 Each module ends with concurrent assertions. They check that flits arrive at most every other
 cycle, the order ``release`` <= frontier <= ``top`` <= ``release`` + 256 and ``release`` <=
-``read`` <= ``release`` + 1 (the latter only with a flit under check), that ``release`` moves
-only on a pass and no flit is presented in a failing verdict cycle, that presentation n after
-a re-initialization, counting passes only, is sequence n, that a stored flit lies in the
+``read`` = ``release`` + the number of flits under check (at most two), that ``release`` moves
+only on a pass and no flit is presented in a failing verdict cycle, that a withdrawn
+presentation is a drained flit whose slot no store takes, that a straight flit never follows
+an outstanding presentation, that presentation n after a re-initialization, counting passes
+and the flit under check, is sequence n, that a stored flit lies in the
 window, that the held counts per key slot match the held map, no write and drain read in one
 bank, no store while a deferred store waits, a deferred store that is held and is not the flit
-at ``read``, one presentation at a time, a drain within three cycles of a held flit at ``read`` while the stage
+at ``read``, one presentation per cycle, a drain within three cycles of a held flit at ``read`` while the stage
 is ready for it, and that the offered NAK is stable until taken or withdrawn and never names a
 held slot. The buffers check that the buffer never holds more than
 ``BufferGranules`` granules and is never written past the credit, that a message starts only

@@ -171,22 +171,33 @@ valid when it leaves is dropped there (``good`` cleared) and counted as a tag er
 
 The in-order stage, ``lmg_sec_rx``, keeps the extended release point ``E(release)`` (64 bits),
 which steps with every pass, and generates keystream (E(J0) and 13 counter blocks) for
-``E(release)``, ``E(release) + 1`` and on, in that order and up to 12 flits ahead. Finished
-streams are parked in a two-entry queue. When the queue is full the whole AES array stalls,
-so the pipeline stages themselves hold the look-ahead. Each request carries the key slot that
+``E(release)``, ``E(release) + 1`` and on, in that order and up to 42 flits ahead. Finished
+streams are kept in a stream store of 32 entries, a ring of flops in which entry i holds the
+stream for ``E(release) + i``. When the store is full the whole AES array stalls, so the
+pipeline stages themselves hold the rest of the look-ahead. Keystream depends only on the
+salt, the extended sequence and the key slot, so the store fills while the reorder head waits
+on a hole. A hole waits about 60 cycles for its replay at a channel delay of 16 cycles, so
+about 30 flits queue behind it, and 32 stored streams let that backlog drain at one flit per
+cycle. Each entry is 1,857 bits (14 blocks, the extended sequence and the key slot), so the
+store costs 59,424 flops per port, against 3,714 for a two-entry queue. Each request carries the key slot that
 its flit is expected to use: the slot of the held flit at that sequence when the reorder RAM
 holds one (``peek``), otherwise the slot of the latest good data flit to arrive. When the flit
-at the read pointer names another slot than the head stream, the stage flushes the queue and
-the pipelines and restarts at the release point under the right slot. This costs about one
+at the read pointer names another slot than its stream while no flit is under check, the stage
+flushes the store and the pipelines and restarts at the release point under the right slot.
+A flush keeps the entries of the flits under check. This costs about one
 AES pipeline latency, once per rotation. A load of a receive key, which is allowed only for a
 slot that no flit uses (see Keys), and a re-initialization flush in the same way.
 
-``stage_ready`` bit k is set when the stream for the next sequence under slot k is ready. The
-reorder unit presents a flit only then. In the presentation cycle the stage compares slot 13
-with E(J0) and XORs the 13 data slots with the keystream, and in the next cycle it returns the
-verdict and, after a pass only, the plaintext to the unpacker. The head stream is dropped only
-on a pass, so after a failure it is still there for the replay of the same sequence. A failure
-pulses ``tag_error`` and nothing of the flit reaches the unpacker.
+``stage_ready`` bit k is set when the stream for the next sequence under slot k is stored,
+behind the entries of the flits under check. The reorder unit presents a flit only then, and
+can present one in every cycle. In the presentation cycle the stage compares slot 13 with
+E(J0) and XORs the 13 data slots with the keystream, and in the next cycle it returns the
+verdict and, after a pass only, the plaintext to the unpacker. So at most two flits are under
+check, one presented and one in its verdict cycle. The head stream is dropped only on a pass,
+so after a failure it is still there for the replay of the same sequence. A failure pulses
+``tag_error`` and nothing of the flit reaches the unpacker. The flit presented in the cycle of
+a failed verdict is withdrawn by the reorder unit (``out_valid`` falls), so the stage never
+sees it, and it is presented again after the replay of the failed flit.
 
 .. list-table::
    :header-rows: 1
@@ -197,10 +208,10 @@ pulses ``tag_error`` and nothing of the flit reaches the unpacker.
      - No RAM area for S, no added arrival latency (the hash is ready before the CRC result),
        and the in-order check is one 128-bit compare, so the in-order rate is limited only by
        keystream
-   * - Verdict one cycle after the presentation
-     - The compare and the XOR fit in the cycle after the RAM read. The unpacker needs two
-       cycles per flit, so the next presentation never comes before the verdict and at most
-       one flit is under check
+   * - Verdict one cycle after the presentation, presentations back to back
+     - The compare and the XOR fit in the cycle after the RAM read. The unpacker takes a whole
+       flit per cycle, so a backlog drains at one flit per cycle. A failed verdict withdraws
+       only the one presentation behind it, and the reorder unit holds that flit again
    * - Keystream in release order only
      - Flits reach the stage in sequence order, so one ordered look-ahead serves every flit,
        replays included. Decrypting on arrival would need keystream for any sequence in the
@@ -209,11 +220,13 @@ pulses ``tag_error`` and nothing of the flit reaches the unpacker.
      - Moving the frontier back would NAK every hole between release and the frontier a second
        time, against the rule that each hole is NAKed once
 
-The keystream generator issues one flit of counter blocks per two cycles (eight blocks, then
-six), so the in-order stage can take one flit every two cycles. This equals the unpacker's rate
-and the highest arrival rate. Packing the two idle lanes of the second cycle with the next flit
-would give 8/7 of that rate, which a faster reorder drain would need. That packing is not
-built.
+The keystream generator issues eight counter blocks per cycle with no gap between streams. A
+stream is 14 blocks, so a stream that ends inside a cycle leaves its lanes to the first blocks
+of the next one, and four streams issue in seven cycles. Each lane takes the key slot of its own
+stream. Sustained, the in-order stage can take 8/7 of the line rate (one flit every 1.75
+cycles), and in a burst it takes one flit per cycle until the stream store is empty. A backlog
+of B flits behind a hole is cleared at full rate when the store holds at least 6B/7 streams,
+because the generator refills it at 4/7 of a stream per cycle while the drain takes one.
 
 A flit at release that meets an empty reorder RAM passes the reorder unit and the in-order
 stage in two cycles after the CRC check, one more than in a build without security. The
