@@ -118,9 +118,9 @@ module lmg_sec_rx
   // Restart generation when the flit at read names another key slot than predicted. A flush
   // keeps the entries of the flits under check, because a failed flit comes back under the same
   // key and a presented one is checked in the next cycle.
-  assign mismatch = !busy && next_valid && count_q != '0 && store_q[head_q].slot != next_slot;
-  assign flush    = reinit || key_change || mismatch;
-  assign keep     = CountBits'(check_q) + CountBits'(in_valid);
+  assign mismatch  = !busy && next_valid && count_q != '0 && store_q[head_q].slot != next_slot;
+  assign flush     = reinit || key_change || mismatch;
+  assign keep      = CountBits'(check_q) + CountBits'(in_valid);
 
   // Compare the folded tag with E(K, J0) and decrypt with the stream behind any flit in its
   // verdict cycle
@@ -220,16 +220,11 @@ module lmg_sec_rx
       epoch_q   <= '0;
       head_q    <= '0;
       count_q   <= '0;
-    end else if (reinit) begin
-      gen_ext_q <= '0;
-      epoch_q   <= epoch_q + 1'b1;
-      head_q    <= '0;
-      count_q   <= '0;
     end else if (flush) begin
-      epoch_q   <= epoch_q + 1'b1;
-      head_q    <= head_q + IndexBits'(pop);
-      count_q   <= keep - CountBits'(pop);
-      gen_ext_q <= release_ext_q + ExtSeqBits'(keep);
+      epoch_q      <= epoch_q + 1'b1;
+      head_q       <= reinit ? '0 : head_q + IndexBits'(pop);
+      count_q      <= reinit ? '0 : keep - CountBits'(pop);
+      gen_ext_q    <= reinit ? '0 : release_ext_q + ExtSeqBits'(keep);
     end else begin
       if (issue_valid && issue_ready) gen_ext_q <= gen_ext_q + 1'b1;
       head_q  <= head_q + IndexBits'(pop);
