@@ -24,6 +24,7 @@ module lmg_formal_rx_reorder
   logic               check_q;
   logic               pass;
   logic               check_enable_q;
+  logic [SeqBits-1:0] expected_seq;
 
   assign flit = lmg_flit_t'(rx_flit.data);
 
@@ -101,10 +102,12 @@ module lmg_formal_rx_reorder
     end
   end
 
-  // Presentation n, counting passes only, carries sequence n, unless it was read from an
-  // untracked RAM word
+  // Presentation n, counting passes and the flit in its verdict cycle, carries sequence n,
+  // unless it was read from an untracked RAM word
+  assign expected_seq = delivered_q + SeqBits'(check_enable && check_q);
+
   assert property (@(posedge clk)
-    !out_valid || out_body.slots[0][SeqBits] || (out_body.slots[0][SeqBits-1:0] == delivered_q));
+    !out_valid || out_body.slots[0][SeqBits] || (out_body.slots[0][SeqBits-1:0] == expected_seq));
 
   // Release moves only on a pass: the ACK point counts the passing deliveries. Without the
   // check a presentation passes as it is made.
@@ -149,11 +152,11 @@ module lmg_formal_rx_reorder
 
   assert property (@(posedge clk)
     !(u_dut.present_q && u_dut.straight_q) ||
-    (u_dut.straight_body_q.slots[0][SeqBits:0] == {1'b0, delivered_q}));
+    (u_dut.straight_body_q.slots[0][SeqBits:0] == {1'b0, expected_seq}));
 
   assert property (@(posedge clk)
     !(u_dut.present_q && !u_dut.straight_q) || drained_body.slots[0][SeqBits] ||
-    (drained_body.slots[0][SeqBits:0] == {1'b0, delivered_q}));
+    (drained_body.slots[0][SeqBits:0] == {1'b0, expected_seq}));
 
   // A held slot that is not waiting in the defer register is in its bank
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -171,20 +174,32 @@ module lmg_formal_rx_reorder
      (deferred_word[WindowBits-1:0] == u_dut.defer_slot_q) &&
      (deferred_offset < SeqBits'(WindowFlits))));
 
-  // Read runs one ahead of release exactly while a presented flit waits for its verdict, and the
-  // slot of that flit is empty. Only without the check may presentations follow back to back.
+  // Read runs ahead of release by the presented flits that wait for their verdicts, and the slots
+  // of those flits are empty. A presentation behind another one with the check is a drained
+  // flit, whose word is still in its bank for a withdrawal.
   assert property (@(posedge clk)
-    !rst_n || (u_dut.read_q == release_seq
-                               + SeqBits'(check_enable && (u_dut.present_q || u_dut.check_q))));
+    !rst_n || (u_dut.read_q == release_seq + (check_enable
+               ? SeqBits'(u_dut.present_q) + SeqBits'(u_dut.check_q) : '0)));
 
   assert property (@(posedge clk)
-    !rst_n || !check_enable || !(u_dut.present_q && u_dut.check_q));
+    !rst_n || !check_enable || !(u_dut.present_q && u_dut.check_q) || !u_dut.straight_q);
 
   assert property (@(posedge clk) !rst_n || (check_q == u_dut.check_q));
 
   assert property (@(posedge clk)
     !rst_n || !check_enable || !(u_dut.present_q || u_dut.check_q) ||
     !u_dut.held_q[release_seq[WindowBits-1:0]]);
+
+  assert property (@(posedge clk)
+    !rst_n || !check_enable || !(u_dut.present_q && u_dut.check_q) ||
+    !u_dut.held_q[WindowBits'(release_seq + 1'b1)]);
+
+  for (genvar b = 0; b < 2; b++) begin : g_behind
+    assert property (@(posedge clk)
+      !rst_n || !check_enable || !(u_dut.present_q && u_dut.check_q) ||
+      (tracked_slot[b] != WindowBits'(release_seq + 1'b1)) ||
+      (tracked_word[b] == {1'b0, release_seq + 1'b1}));
+  end
 
 endmodule
 
