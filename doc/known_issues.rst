@@ -123,6 +123,18 @@ Weaknesses found by reasoning or probes
   gives no rule for when a receive slot is in use.
 * The transmit path of the security unit adds two cycles, not one, because the tag must be in
   the flit when lmg_replay takes it.
+* The receive stream store of the security unit is a ring of 32 entries in flops, 59,424 flops
+  per port and 237,696 in the tile. A RAM would be smaller. It has not been synthesized, and
+  ``lmg_sec`` as a whole has never finished synthesis.
+* The receive security stage detects a key-slot mismatch only while no flit is under check.
+  A backlog that crosses a key rotation therefore stops at the first flit under the new slot
+  for up to two cycles plus one AES pipeline latency, and the stream store then refills from
+  empty, so the rest of that backlog drains at 8/7 of the line rate until the store has
+  caught up again.
+* With the in-order check, a flit that arrives at ``read`` does not go straight while a
+  presentation is outstanding. The first flit to arrive right behind a drained backlog is
+  therefore stored and drained, one cycle later than the straight path. The error-free path
+  is not affected, because flits arrive at most every other cycle.
 * Mutant M011 is waived: it only delays lane lock by a few cycles after a bubble.
 * Mutant M053 is waived: after a re-initialization it starts a transmit slot's count of later
   flits at all ones, which no port shows because the count is read only after a flit under the
