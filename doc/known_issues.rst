@@ -8,24 +8,15 @@ there without failing the run.
 Missed targets and failing tests
 --------------------------------
 
-* Goodput at a post-FEC flit error rate of 1e-2 on mixed VCs in the security build was 93.2%
-  of error-free (target 95%, ``make top-run-goodput TOP_CFG=sec
-  TOP_ARGS_sec_goodput=+window=20000``), and 98.8% on one VC. Both figures predate the banked
-  reorder RAM and receive buffers, and the security build has not been measured at that window
-  since. Its in-order stage takes at most one flit every other cycle and delivers at most 8/7 of
-  the line rate, so a reorder backlog after a replay hole still drains about as fast as flits
-  arrive, and the target is expected to stay missed there. In the security build ``make test``
-  measures over 5,000-cycle windows to save time, which end before the backlog has built up, so
-  that run checks function and not the figure. In the link and default builds the backlog drains
-  at one flit per cycle, and goodput at 1e-2 is 96.8% on mixed VCs and 99.2% on one VC in both
-  (``make top-run-goodput CFG=link`` and ``CFG=default``, seed 1), which meets the target.
-  Before that change these builds reached 93.8% on mixed VCs, because the backlog drained only in the cycles without an arriving
-  flit and kept the sender window-full for 1,023 cycles of each 20,000-cycle window. The test
-  prints where the cycles of each window go. On mixed VCs at 1e-2 in the link build, 99 data
-  flits were destroyed, the reorder RAM held flits in 11,408 cycles with ``top - release`` at
-  24.4 flits on average and 256 at most, the sender was window-full for 151 cycles and the
-  reorder head waited on a hole for 5,801. No message waited for credit, and ``m_axis`` was idle
-  with a complete message for 94 cycles.
+* In the security build ``make test`` measures goodput over 5,000-cycle windows to save time,
+  which checks function but not the figure. At 20,000-cycle windows goodput at 1e-2 is 96.7% of error-free on mixed VCs and
+  99.1% on one VC (``make top-run-goodput TOP_CFG=sec TOP_ARGS_sec_goodput=+window=20000``,
+  seed 1), which meets the target. Before the in-order stage presented held flits back to back
+  from a store of keystreams, the same run gave 93.2% and 98.8%. The reorder RAM then held
+  ``top - release`` at 165.8 flits on average and the sender was window-full for 1,031 cycles,
+  against 45.5 flits and 183 cycles now. In the link and default builds goodput at 1e-2 is
+  96.8% on mixed VCs and 99.2% on one VC (``make top-run-goodput CFG=link`` and
+  ``CFG=default``, seed 1). The test prints where the cycles of each window go.
 * ``lmg_red_stage`` misses setup at the slow corner by 19.9 ps after synthesis (TNS -73.6 ps,
   ``make synth-lmg_red_stage``), on paths from the input ``tag_in`` through its fan-out to the
   32 lanes into the first stage of the integer lane. That is the figure of the second attempt,
