@@ -413,7 +413,7 @@ its own copy only.
        Result: **killed** ([7992] message 1677 granule 4 data mismatch)
    * - M023
      - rx_order (``tb_rx_order``)
-     - ``lmg_rx_reorder.sv:116``
+     - ``lmg_rx_reorder.sv:120``
      - datapath
      - const_off_by_one
      - Old: ``body          = '0;``
@@ -707,7 +707,7 @@ As above, every fault below is a deliberate test bug, planted only in its own co
        Result: **killed** (tb_sec: key slot 0 never became valid)
    * - M044
      - sec (``tb_sec``)
-     - ``lmg_sec_rx.sv:124``
+     - ``lmg_sec_rx.sv:148``
      - control
      - invert_condition
      - Old: ``end else if (reinit) begin``
@@ -717,7 +717,7 @@ As above, every fault below is a deliberate test bug, planted only in its own co
        Result: **killed** (tb_sec: record 1020 (extended sequence 1020) is not behind release 0 across the wrap)
    * - M045
      - sec (``tb_sec``)
-     - ``lmg_sec_rx.sv:96``
+     - ``lmg_sec_rx.sv:114``
      - control
      - stuck_at_zero
      - Old: ``in_ready[k] = avail_valid && avail_slot == 1'(k) && !reinit && !key_change;``
@@ -727,7 +727,7 @@ As above, every fault below is a deliberate test bug, planted only in its own co
        Result: **killed** (tb_sec: record 1020 (extended sequence 1020) is not behind release 0 across the wrap)
    * - M046
      - sec (``tb_sec``)
-     - ``lmg_sec_rx.sv:102``
+     - ``lmg_sec_rx.sv:122``
      - control
      - and_or
      - Old: ``assign flush     = reinit || key_change || mismatch;``
@@ -737,7 +737,7 @@ As above, every fault below is a deliberate test bug, planted only in its own co
        Result: **killed** (lmg_sec_rx: head stream is not for the release point)
    * - M047
      - sec (``tb_sec``)
-     - ``lmg_sec_rx.sv:202``
+     - ``lmg_sec_rx.sv:229``
      - control
      - plus_minus
      - Old: ``if (issue_valid && issue_ready) gen_ext_q <= gen_ext_q + 1'b1;``
@@ -747,7 +747,7 @@ As above, every fault below is a deliberate test bug, planted only in its own co
        Result: **killed** (tb_sec: record 1020 (extended sequence 1020) is not behind release 1 across the wrap)
    * - M048
      - sec (``tb_sec``)
-     - ``lmg_sec_keystream.sv:122``
+     - ``lmg_sec_keystream.sv:170``
      - control
      - stuck_at_zero
      - Old: ``assign out_valid  = out_valid_q;``
@@ -757,7 +757,7 @@ As above, every fault below is a deliberate test bug, planted only in its own co
        Result: **killed** (new test case; tb_sec: record 0 not taken for 2000 cycles)
    * - M049
      - sec (``tb_sec``)
-     - ``lmg_sec_rx.sv:113``
+     - ``lmg_sec_rx.sv:137``
      - datapath
      - const_off_by_one
      - Old: ``plain.slots[TagSlot] = '0;``
@@ -767,14 +767,14 @@ As above, every fault below is a deliberate test bug, planted only in its own co
        Result: **killed** (tb_sec: delivered with tag slot)
    * - M050
      - sec (``tb_sec``)
-     - ``lmg_sec_rx.sv:198``
+     - ``lmg_sec_rx.sv:224``
      - datapath
      - const_off_by_one
      - Old: ``epoch_q      <= epoch_q + 1'b1;``
 
        New: ``epoch_q      <= epoch_q + 1'b0;``
 
-       Result: **killed** (lmg_sec_rx: stream parked out of order)
+       Result: **killed** (lmg_sec_rx: stream stored out of order)
    * - M051
      - sec (``tb_sec``)
      - ``lmg_sec_keys.sv:170``
@@ -829,6 +829,14 @@ phase. ``tb_sec`` also gained a fourth phase, which re-initializes the port whil
 look-ahead queues hold streams under slot 0 and then uses slot 0 again under a new key. It was
 added because in the third phase the key slot changes across the re-initialization, and a
 change of slot flushes stale streams by itself.
+
+The rows of ``lmg_rx_reorder``, ``lmg_sec_rx`` and ``lmg_sec_keystream`` (M023 and M044 to
+M050) were run again after those units moved to back-to-back presentation, a 32-entry stream
+store and continuous keystream issue, with their lines renumbered to where the same text now
+stands (``dv/mutants/run.sh M023 M044 M045 M046 M047 M048 M049 M050``, ``JOBS=2``): 7 killed
+and M023 proved equivalent by eqy. M044, M045 and M047 are still killed by the resend from
+before the wrap, M046 by the head-stream assertion, M048 by the transmit bound, M049 by the
+tag-slot check and M050 by the assertion on the order of stored streams.
 
 The last run used ``dv/mutants/run.sh M043 ... M054`` with the variables of ``make mutants``,
 ``JOBS=3``, on an eight-core machine that ran a CI build and its tests at the same time (load
