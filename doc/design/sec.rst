@@ -176,9 +176,9 @@ streams are kept in a stream store of 32 entries, a ring of flops in which entry
 stream for ``E(release) + i``. When the store is full the whole AES array stalls, so the
 pipeline stages themselves hold the rest of the look-ahead. Keystream depends only on the
 salt, the extended sequence and the key slot, so the store fills while the reorder head waits
-on a hole. A hole waits about 60 cycles for its replay at a channel delay of 16 cycles, so
-about 30 flits queue behind it, and 32 stored streams let that backlog drain at one flit per
-cycle. Each entry is 1,857 bits (14 blocks, the extended sequence and the key slot), so the
+on a hole. At a channel delay of 16 cycles and a flit error rate of 1e-2 the reorder head
+waits 50 to 60 cycles per destroyed flit (the probe of ``make top-run-goodput``), so 25 to 30
+flits queue behind a hole, and 32 stored streams let that backlog drain at one flit per cycle. Each entry is 1,857 bits (14 blocks, the extended sequence and the key slot), so the
 store costs 59,424 flops per port, against 3,714 for a two-entry queue. Each request carries the key slot that
 its flit is expected to use: the slot of the held flit at that sequence when the reorder RAM
 holds one (``peek``), otherwise the slot of the latest good data flit to arrive. When the flit
