@@ -78,8 +78,8 @@ module lmg_rx_order
 
   logic      [   StartBits-1:0]                                    pending_q;
   logic      [   StartBits-1:0]                                    pending_lost;
-  logic      [FlitStartBits-1:0]                                   arrival_starts;
-  logic      [FlitStartBits-1:0]                                   stage_starts;
+  logic      [    NumSlots-1:0]                                    arrival_som;
+  logic      [    NumSlots-1:0]                                    stage_som;
   logic      [FlitStartBits-1:0]                                   check_starts_q;
   logic                                                            check_q;
   logic      [    NumSlots-1:0]                                    work_som;
@@ -202,24 +202,26 @@ module lmg_rx_order
     end
   end
 
-  // Count the message starts of a flit
+  // Count the message starts of a flit in a balanced tree of sums
   function automatic logic [FlitStartBits-1:0] count_starts(input logic [NumSlots-1:0] som);
-    count_starts = '0;
+    logic [NumSlots-1:0][FlitStartBits-1:0] sum;
     for (int i = 0; i < NumSlots; i++) begin
-      count_starts = count_starts + FlitStartBits'(som[i]);
+      sum[i] = FlitStartBits'(som[i]);
     end
+    for (int d = 1; d < NumSlots; d *= 2) begin
+      for (int i = 0; i + d < NumSlots; i += 2 * d) begin
+        sum[i] = sum[i] + sum[i+d];
+      end
+    end
+    count_starts = sum[0];
   endfunction
 
   // Every message start that passed the window check and has not yet reached a receive buffer or
   // red_granules is counted in pending_q. A re-initialization drops them all, so each is lost.
   always_comb begin
-    arrival_starts = '0;
-    stage_starts   = '0;
     for (int i = 0; i < NumSlots; i++) begin
-      arrival_starts = arrival_starts
-                     + FlitStartBits'(flit_desc(rx_flit.data, i).valid && flit_desc(rx_flit.data, i).som);
-      stage_starts   = stage_starts
-                     + FlitStartBits'(stage_body.desc[i].valid && stage_body.desc[i].som);
+      arrival_som[i] = flit_desc(rx_flit.data, i).valid && flit_desc(rx_flit.data, i).som;
+      stage_som[i]   = stage_body.desc[i].valid && stage_body.desc[i].som;
     end
   end
 
@@ -248,13 +250,14 @@ module lmg_rx_order
         pending_q <= '0;
       end else begin
         pending_q <= pending_q
-                   + StartBits'((flit_received && !duplicate && !out_of_window) ? arrival_starts : '0)
+                   + StartBits'((flit_received && !duplicate && !out_of_window) ?
+                                count_starts(arrival_som) : '0)
                    - StartBits'(tag_fail ? check_starts_q : '0)
                    - StartBits'(commit_q);
       end
       check_q <= stage_valid && !link.reinit;
       if (stage_valid) begin
-        check_starts_q <= stage_starts;
+        check_starts_q <= count_starts(stage_som);
       end
       commit_q     <= count_starts(work_som);
       commit_red_q <= count_starts(work_red);
