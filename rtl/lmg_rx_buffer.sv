@@ -215,29 +215,19 @@ module lmg_rx_buffer
     end
   end
 
-  lmg_ram_1p #(
-    .Depth(BankRows),
-    .Width($bits(row_t))
-  ) u_ram_even (
-    .clk  (clk),
-    .req  (bank_req[0]),
-    .we   (bank_we[0]),
-    .addr (bank_row[0][RowAddrBits-1:1]),
-    .wdata(ram_wdata),
-    .rdata(bank_rdata[0])
-  );
-
-  lmg_ram_1p #(
-    .Depth(BankRows),
-    .Width($bits(row_t))
-  ) u_ram_odd (
-    .clk  (clk),
-    .req  (bank_req[1]),
-    .we   (bank_we[1]),
-    .addr (bank_row[1][RowAddrBits-1:1]),
-    .wdata(ram_wdata),
-    .rdata(bank_rdata[1])
-  );
+  for (genvar p = 0; p < 2; p++) begin : g_bank
+    lmg_ram_1p #(
+      .Depth(BankRows),
+      .Width($bits(row_t))
+    ) u_ram (
+      .clk  (clk),
+      .req  (bank_req[p]),
+      .we   (bank_we[p]),
+      .addr (bank_row[p][RowAddrBits-1:1]),
+      .wdata(ram_wdata),
+      .rdata(bank_rdata[p])
+    );
+  end
 
   // Keep an evicted row the reader still needs, and refresh a stale copy of it
   always_comb begin
