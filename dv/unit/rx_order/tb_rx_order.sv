@@ -1114,6 +1114,20 @@ module tb_rx_order;
              delivered_red);
   endtask
 
+  // Set the fault rates of a phase in permille, and its bubbles, idle cycles and backpressure
+  task automatic set_faults(int loss, int header_loss, int dup, int oow, int cut, int bad,
+                            int bubble, int idle, bit pressure);
+    loss_permille        = loss;
+    header_loss_permille = header_loss;
+    dup_permille         = dup;
+    oow_permille         = oow;
+    cut_permille         = cut;
+    bad_permille         = bad;
+    bubble_permille      = bubble;
+    idle_permille        = idle;
+    backpressure         = pressure;
+  endtask
+
   initial begin
     wait (rst_n);
 
@@ -1147,15 +1161,7 @@ module tb_rx_order;
     end
 
     // Link mode with losses, duplicates, out-of-window flits and backpressure
-    loss_permille        = 30;
-    header_loss_permille = 30;
-    dup_permille         = 20;
-    oow_permille         = 10;
-    cut_permille         = 20;
-    bad_permille         = 20;
-    bubble_permille      = 50;
-    idle_permille        = 50;
-    backpressure         = 1'b1;
+    set_faults(30, 30, 20, 10, 20, 20, 50, 50, 1'b1);
     $display("[%0d] phase 1: link mode, errors and backpressure", cycle);
     run_phase(1, 3000);
 
@@ -1204,12 +1210,7 @@ module tb_rx_order;
       int pulses_before;
       lost_before          = lost_seen;
       pulses_before        = count_lost;
-      loss_permille        = 0;
-      header_loss_permille = 0;
-      dup_permille         = 0;
-      oow_permille         = 0;
-      bad_permille         = 0;
-      cut_permille         = 0;
+      set_faults(0, 0, 0, 0, 0, 0, bubble_permille, idle_permille, backpressure);
       long_messages        = 1'b1;
       deep_reinits         = 12;
       $display("[%0d] phase 4: re-initialization inside long messages", cycle);
@@ -1253,15 +1254,7 @@ module tb_rx_order;
     replay_period = 240;
 
     // Re-initializations at random points, with flits held, under check and being unpacked
-    loss_permille        = 30;
-    header_loss_permille = 30;
-    dup_permille         = 20;
-    oow_permille         = 10;
-    cut_permille         = 20;
-    bad_permille         = 20;
-    bubble_permille      = 50;
-    idle_permille        = 50;
-    backpressure         = 1'b1;
+    set_faults(30, 30, 20, 10, 20, 20, 50, 50, 1'b1);
     stage_registered     = 1'b1;
     fail_permille        = 30;
     stall_permille       = 100;
@@ -1285,13 +1278,7 @@ module tb_rx_order;
     stage_registered = 1'b0;
 
     // Re-initializations with flits held behind a hole that is never filled
-    loss_permille        = 0;
-    header_loss_permille = 0;
-    dup_permille         = 0;
-    oow_permille         = 0;
-    cut_permille         = 0;
-    bad_permille         = 0;
-    backpressure         = 1'b0;
+    set_faults(0, 0, 0, 0, 0, 0, bubble_permille, idle_permille, 1'b0);
     ignore_naks          = 1'b1;
     replay_period        = 1000000;
     hole_targets         = '{2, 30, 120, 200};
