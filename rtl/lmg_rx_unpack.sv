@@ -98,6 +98,7 @@ module lmg_rx_unpack
     end
   endfunction
 
+  // Mark the slots that have a marked slot below or above them
   function automatic slot_mask_t any_below(input slot_mask_t mark);
     any_below = mark << 1;
     for (int d = 1; d < NumSlots; d *= 2) begin
