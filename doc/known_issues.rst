@@ -28,17 +28,23 @@ Features not built yet
 
 * ``make synth`` of the whole tile has not completed. It was stopped in technology mapping at
   9.3 GB after 49 minutes, so the tile has no slack, area or macro figure. Of the units,
-  ``lmg_tx_pack``, ``lmg_replay``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker,
-  ``lmg_phy_adapt`` and ``lmg_red_out`` meet setup at both corners after synthesis (``make
-  synth-UNIT``), and so do the parts ``lmg_red_lane``, ``lmg_sec_aes_pipe`` and
-  ``lmg_sec_ghash``.
-  ``lmg_rx_order`` missed setup at the slow corner by 605.1 ps (TNS -43,494.5 ps, ``make
-  synth-lmg_rx_order``), on paths from the input ``plain_valid`` to ``u_unpack.out_done``,
-  measured before its unpacker took a whole flit per cycle. It has not been synthesized since,
-  and the whole-flit unpacker adds logic on that path.
-  ``lmg_sec``, ``lmg_red_alu`` and ``lmg_red_ctx`` did not finish synthesis (the second run of
-  ``lmg_red_ctx``, with the ABC area script, was stopped after 44 minutes in ABC mapping), and
-  the timing of ``lmg_red_gate`` run alone did not finish, so their timing is not known.
+  ``lmg_tx_pack``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker, ``lmg_phy_adapt`` and
+  ``lmg_red_out`` meet setup at both corners after synthesis (``make synth-UNIT``), and so do
+  the parts ``lmg_red_lane``, ``lmg_sec_aes_pipe`` and ``lmg_sec_ghash``. ``lmg_replay``
+  met setup at WC by 96.5 ps when it was first run, but a rerun after NAK headers took the
+  protocol model's rule misses by 150.7 ps (TNS -1,205.6 ps, ``make synth-lmg_replay``). Its
+  failing paths have not been analysed or fixed, and the replay timer change made since has not
+  been synthesized. ``lmg_red_alu`` run bottom-up (``make synth-bottom-up-lmg_red_alu``) misses
+  by 94.4 ps on a path from the input ``alu_req``, which drives 129 pins without a buffer
+  because synthesis leaves fan-out repair to placement. That run predates the carry select of
+  the integer lane.
+  ``lmg_rx_order`` meets setup at WC by 0.4 ps (``make synth-lmg_rx_order``), with no margin,
+  after its unpacker was changed to frame every slot of a flit at once. That run predates the
+  back-to-back presentation of the reorder unit under the in-order check, which has not been
+  synthesized.
+  ``lmg_sec`` and ``lmg_red_ctx`` did not finish synthesis (the second run of ``lmg_red_ctx``,
+  with the ABC area script, was stopped after 44 minutes in ABC mapping), and the timing of
+  ``lmg_red_gate`` run alone did not finish, so their timing is not known.
   ``make pnr`` has not reached a routed layout.
 * Gate-level simulation of the synthesized netlist in Icarus is not set up.
 

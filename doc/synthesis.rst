@@ -38,8 +38,8 @@ flow's own variables, for example::
 (``SYNTH_HIERARCHICAL``), so that the report can give the cells and area of each unit. Note
 that synthesis does not optimize across a kept module boundary, so the tile's slack after
 synthesis is pessimistic where a path crosses one. ``lmg_replay`` run alone shows the size of
-the effect: its worst setup slack at WC is 96.5 ps flat and -446.0 ps with ``lmg_replay_nak_queue``
-kept as a module, on the same RTL (``make synth-lmg_replay`` and ``make synth-lmg_replay
+the effect: its worst setup slack at WC is -150.7 ps flat and -390.6 ps with
+``lmg_replay_nak_queue`` kept as a module, on the same RTL (``make synth-lmg_replay`` and ``make synth-lmg_replay
 SYNTH_HIERARCHICAL=1 FLOW_VARIANT=hier``). A run uses at most three threads (``NUM_CORES``).
 
 A run reads the RTL through the file list of the build that holds the unit (``lmg_sec`` and
@@ -137,7 +137,8 @@ three netlists hold the same 2,618 flip-flops. The bottom-up worst path at WC ru
 input ``rx_ctl`` through the glue into the NAK queue to its ``entry_q``, as in the hierarchical
 run, and its slack is close to that of the hierarchical run. The whole run took about one minute
 of processor time and peaked at 0.3 GB. Note that the flat and hierarchical figures here differ
-from those under Results, which came from an earlier run of the same commands.
+from those of an earlier run of the same commands (96.5 ps flat and -446.0 ps hierarchical),
+made before NAK headers were built by the rule of the protocol model.
 
 =============================== ======= ========== ========== ========== ==========
 ``lmg_replay`` run              Cells   Area (um2) Setup WC   TNS WC     Setup BC
@@ -262,15 +263,17 @@ setup slack in picoseconds. No unit listed has negative total slack at WC except
 Unit (make target)              Cells   Macros Area (um2) Setup WC   TNS WC     Setup BC
 =============================== ======= ====== ========== ========== ========== ==========
 ``lmg_tx_pack``                 296,898 0      38,179     229.3      0          735.3
-``lmg_replay``                  14,217  8      24,587     96.5       0          643.8
-``lmg_replay`` (hierarchical)   14,404  8      24,582     -446.0     -41,490.6  537.3
+``lmg_replay``                  15,092  8      24,626     -150.7     -1,205.6   678.1
+``lmg_replay`` (hierarchical)   15,110  8      24,646     -390.6     -32,219.5  565.6
 ``lmg_fec`` (decoder)           45,844  0      7,083      655.0      0          1,071.2
 ``lmg_crc`` (checker)           40,223  0      6,189      798.6      0          1,136.4
 ``lmg_phy_adapt``               60,792  0      9,218      979.5      0          1,227.7
 ``lmg_red_out``                 17,617  0      2,730      443.3      0          651.0
 ``lmg_red_lane``                7,424   0      930        274.6      0          891.1
 ``lmg_red_stage``               244,333 0      31,461     -19.9      -73.6      747.3
-``lmg_rx_order``                634,222 44     192,332    -605.1     -43,494.5  462.8
+``lmg_rx_order`` (half-flit)    634,222 44     192,332    -605.1     -43,494.5  462.8
+``lmg_rx_order``                855,781 88     249,431    0.4        0          441.9
+``lmg_rx_unpack``               16,010  0      2,556      244.1      0          880.0
 ``lmg_sec_aes_pipe``            140,753 0      15,108     330.8      0          915.2
 ``lmg_sec_ghash``               310,237 0      38,989     878.6      0          1,184.0
 =============================== ======= ====== ========== ========== ========== ==========
@@ -293,7 +296,11 @@ Unit                            Worst setup path at WC
 ``lmg_red_lane``                Input ``op`` to ``u_word.high_q1`` of the integer lane
 ``lmg_red_stage``               Input ``tag_in`` (the operation) through its fan-out to the 32
                                 lanes to ``g_lane[9].u_lane.u_word.high_q1``
-``lmg_rx_order``                Input ``plain_valid`` through 47 cells to ``u_unpack.out_done``
+``lmg_rx_order`` (half-flit)    Input ``plain_valid`` through 47 cells to ``u_unpack.out_done``
+``lmg_rx_order``                Input ``rx_flit`` through 18 cells to ``ce_in`` of the
+                                reorder RAM macros
+``lmg_rx_unpack``               Input ``in_body`` (the VC of slot 4) through 24 cells to
+                                ``out_done``
 ``lmg_sec_aes_pipe``            Input ``in_slot`` through the key select, whitening, the
                                 first round and the S-boxes of the second round (23 cells)
 ``lmg_sec_ghash``               ``g_mul[4].u_mul.partial_q`` through the slice alignment, the
@@ -339,10 +346,31 @@ of the eight products to ``hash``. The paths from the inputs through the power s
 first stage have more slack. The run took 16 minutes (14 of them in ABC mapping) and peaked at
 1.2 GB.
 
-``lmg_rx_order`` misses at WC by 605.1 ps. The five worst end points are bits of
-``u_unpack.out_done``, all reached from the input ``plain_valid``, and the total negative
-slack shows that many more end points fail. The run took 32 minutes (25 of them in ABC) and peaked at
-3.3 GB.
+``lmg_rx_order`` first missed at WC by 605.1 ps with an unpacker that took half a flit per
+cycle (the half-flit row). The five worst end points were bits of ``u_unpack.out_done``, all
+reached from the input ``plain_valid``, and the total negative slack showed that many more end
+points failed. That run took 32 minutes (25 of them in ABC) and peaked at 3.3 GB. The unpacker
+framed the slots one after another, so the open state, message length and granule counts of a
+VC passed through every slot in the cycle in which the flit arrived, and the whole-flit
+unpacker doubled that chain. A run of the whole-flit unpacker before the change below was
+stopped after 48 minutes, still in ABC, so that design has no figure.
+
+The unpacker now frames every slot of a flit at once. A prefix scan gives each slot the state
+after the nearest start or end below it on its VC, the length limit is checked against the room
+left in the open message, and the number of closed messages follows from the starts and the open
+state before and after the flit. Places, counts, drops and the message boundary are counted
+from the registered framing in the next cycle, where the receive buffers use them, so the
+receive latency is unchanged. The unpacker run alone (``make synth-lmg_rx_unpack``) meets setup
+at WC by 244.1 ps, and its worst path ends at ``out_done``. It took 2 minutes and peaked at
+0.4 GB.
+
+With it, ``lmg_rx_order`` meets setup at WC by 0.4 ps with no negative slack
+(``make synth-lmg_rx_order``). Its worst path now runs from the input ``rx_flit`` through 18
+cells to the reorder RAM, and no unpacker or receive buffer path is among the five worst end
+points. The unit holds 88 macros because its reorder and receive buffer RAMs are banked. The
+run took 50 minutes and peaked at 4.5 GB. It was measured before the reorder unit presented
+held flits back to back under the in-order check, which adds logic to the reorder unit's read
+and held state, so the unit has no figure with that change.
 
 ``lmg_phy_adapt`` first measured -1,794.4 ps (TNS -91,800.1 ps). The training word check
 formed its CRC-32 with the serial loop of its definition, which synthesized to a chain of
