@@ -390,7 +390,9 @@ its own copy only.
 
        New: ``out_count      <= '1;``
 
-       Result: **killed** (lmg_rx_unpack: more granules placed than slots)
+       Result: **killed** (lmg_rx_unpack: more granules placed than slots). The row has left the
+       table because its line is gone: the unpacker now forms ``out_count`` from the registered
+       framing in a combinational assignment.
    * - M021
      - rx_order (``tb_rx_order``)
      - ``lmg_rx_deliver.sv:59``
@@ -492,7 +494,7 @@ its own copy only.
 
        Result: **killed** (tb_tx_pack failed: events keep 1 over 0 framing 0, expected 0 0 0)
 
-Summary of the last run of all 30 rows: 27 killed, 2 proved equivalent by eqy (M010, M023),
+Summary of the last run of all 30 rows, before M020 left the table: 27 killed, 2 proved equivalent by eqy (M010, M023),
 1 waived (M011), 0 survived, 0 no-build, 0 timed out. M025 and M029 survived the first run and
 are killed by the test cases added for them. The ``tx_pack`` rows were run again after the
 transmit VC queues grew by one beat, with the same results.
