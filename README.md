@@ -93,28 +93,27 @@ at once into one folder. ccache (in `build/ccache`) shares compiled objects betw
 mutant copies. Yosys checks the reduction lane and the AES pipeline once on their own,
 including that no input reaches an output without passing a register, and reads them as black boxes in the whole build, which hides no loop.
 
-The last `.ci/run`, on an eight-core machine, took 22 minutes (1,280 seconds in `make ci`) and
-149 minutes of processor time, measured by `make ci`, which prints both for every stage. Stages
-overlap, so their times add up to more than the whole run. Every test passed, the only known
-failure left was the NAK queue proof of `make formal`, undecided at the time, every other check passed, and
-the memory of all CI processes peaked at 14.4 GB.
+The last `.ci/run`, on an eight-core machine, took 21 minutes (1,240 seconds in `make ci`) and
+146 minutes of processor time, measured by `make ci`, which prints both for every stage. Stages
+overlap, so their times add up to more than the whole run. Every test and check passed with no
+known failure, and the memory of all CI processes peaked at 14.3 GB.
 
 | Stage | Runs beside | Time (s) | Processor time (s) |
 | --- | --- | --- | --- |
-| Security build testbench (`build-sec`) | every stage but coverage | 562 | 1,489 |
-| Lint of three builds (`lint`) | builds | 186 | 188 |
-| Proofs (`formal`) | builds | 190 | 148 |
-| Elaboration of the default and link builds (`elab`) | builds | 205 | 270 |
-| Unit testbenches (`build-units`) | security build, lint, formal, elab | 179 | 626 |
-| Default and link testbenches (`build-top`) | security build and its elaboration | 512 | 1,537 |
-| Unit, link and default tests (`test-main`) | mutants, security build tests | 584 | 1,305 |
-| Mutants (`mutants`) | every test | 473 | 1,745 |
-| Security build tests (`test-sec`) | `test-main`, mutants | 481 | 1,306 |
-| Security build elaboration (`elab-sec`) | every build | 297 | 305 |
-| Coverage (`coverage`) | nothing | 5 | 4 |
+| Security build testbench (`build-sec`) | every stage but coverage | 526 | 1,369 |
+| Lint of three builds (`lint`) | builds | 168 | 168 |
+| Proofs (`formal`) | builds | 164 | 195 |
+| Elaboration of the default and link builds (`elab`) | builds | 188 | 234 |
+| Unit testbenches (`build-units`) | security build, lint, formal, elab | 155 | 561 |
+| Default and link testbenches (`build-top`) | security build and its elaboration | 498 | 1,452 |
+| Unit, link and default tests (`test-main`) | mutants, security build tests | 583 | 1,279 |
+| Mutants (`mutants`) | every test | 482 | 1,645 |
+| Security build tests (`test-sec`) | `test-main`, mutants | 570 | 1,452 |
+| Security build elaboration (`elab-sec`) | every build | 424 | 427 |
+| Coverage (`coverage`) | nothing | 4 | 4 |
 
 The run has not been timed on a two-core machine. Its processor time divided by two is about
-75 minutes, within the 120-minute limit.
+73 minutes, within the 120-minute limit.
 
 ## Measured results
 
