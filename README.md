@@ -64,8 +64,7 @@ failed`. Every test binary is built with Verilator line and user coverage, and e
 writes its own coverage data, so `make coverage` only merges the data of the whole list and
 checks line and branch coverage of each build and the cover points of the test plan.
 `make formal` runs the SymbiYosys proofs of `dv/formal`, and all five decide. The NAK queue
-proof runs as twelve tasks in parallel. In the last `make formal` run all five passed in 565 s,
-132 s of it for the NAK queue, on an eight-core machine shared with other jobs. `make mutants`
+proof runs as twelve tasks in parallel. In the last CI run all five passed in 164 s. `make mutants`
 plants each of the deliberate test bugs of `dv/mutants/mutants.tsv` in its own copy of the RTL
 and checks that its unit test catches it. `make model` runs the protocol models with rumur,
 `make synth` synthesizes the tile on ASAP7 bottom-up (each large unit on its own, then the logic
