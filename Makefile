@@ -218,6 +218,23 @@ pnr-%:
 	$(ORFS) DESIGN_NAME=$* finish
 	$(ORFS) DESIGN_NAME=$* LMG_STAGE=final RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run
 
+# Gate-level simulation in Icarus of each unit that make pnr lays out, from its synthesized
+# netlist, with the cell models of the platform and the macro models of syn/models
+GATESIM_UNITS   ?= $(PNR_UNITS)
+GATESIM_TIMEOUT ?= 120
+ASAP7_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_, \
+                      AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \
+                      SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
+RAM_MODELS        = $(addprefix syn/models/,fakeram7_64x256.sv fakeram7_256x256.sv \
+                      fakeram7_2048x39.sv)
+
+.PHONY: gatesim
+gatesim: $(addprefix gatesim-,$(GATESIM_UNITS))
+gatesim-%:
+	$(ORFS) DESIGN_NAME=$* $(SYN_RESULTS)/$*/base/1_2_yosys.v
+	GATESIM_TIMEOUT=$(GATESIM_TIMEOUT) dv/gate/run.sh $* $(SYN_RESULTS)/$*/base/1_2_yosys.v \
+	  $(BUILD)/gate/$* $(ASAP7_CELL_MODELS) $(RAM_MODELS)
+
 # Mutant runs, each planted in its own copy under build/mutants
 .PHONY: mutants ci
 mutants: $(BUILD)/venv/.done
