@@ -32,6 +32,7 @@ module tb_gate_crc;
   integer sent;
   integer received;
   integer sent_cycle[NumHalves];
+  integer byte_index;
   string vectors;
   string input_file;
   string expected_file;
@@ -90,9 +91,13 @@ module tb_gate_crc;
                          cycle + 1 - sent_cycle[received], Latency));
         if (out_half[HalfWidth-2] !== received[0])
           fail($sformatf("half %0d second flag %b", received, out_half[HalfWidth-2]));
-        if (out_half[HalfBits-1:0] !== expected_halves[received])
-          fail($sformatf("half %0d data differs, bytes 112..127 %h, expected %h", received,
-                         out_half[HalfBits-1-:128], expected_halves[received][HalfBits-1-:128]));
+        if (out_half[HalfBits-1:0] !== expected_halves[received]) begin
+          for (byte_index = 0; byte_index < HalfBits / 8; byte_index = byte_index + 1)
+            if (out_half[byte_index*8+:8] !== expected_halves[received][byte_index*8+:8]) break;
+          fail($sformatf("half %0d differs from byte %0d of the flit, %h, expected %h", received,
+                         128 * received[0] + byte_index, out_half[byte_index*8+:8],
+                         expected_halves[received][byte_index*8+:8]));
+        end
       end
       received = received + 1;
       if (received % 8 == 0) $display("tb_gate_crc: %0d of %0d halves checked", received, NumHalves);
