@@ -228,12 +228,17 @@ ASAP7_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asa
 RAM_MODELS        = $(addprefix syn/models/,fakeram7_64x256.sv fakeram7_256x256.sv \
                       fakeram7_2048x39.sv)
 
-.PHONY: gatesim
+.PHONY: gatesim gatesim-rtl
 gatesim: $(addprefix gatesim-,$(GATESIM_UNITS))
 gatesim-%:
 	$(ORFS) DESIGN_NAME=$* $(SYN_RESULTS)/$*/base/1_2_yosys.v
-	GATESIM_TIMEOUT=$(GATESIM_TIMEOUT) dv/gate/run.sh $* $(SYN_RESULTS)/$*/base/1_2_yosys.v \
-	  $(BUILD)/gate/$* $(ASAP7_CELL_MODELS) $(RAM_MODELS)
+	GATESIM_TIMEOUT=$(GATESIM_TIMEOUT) dv/gate/run.sh gate $* $(BUILD)/gate/$* \
+	  $(SYN_RESULTS)/$*/base/1_2_yosys.v $(ASAP7_CELL_MODELS) $(RAM_MODELS)
+
+# The same testbenches on the RTL in Verilator, which Icarus cannot read
+gatesim-rtl:
+	$(foreach u,$(GATESIM_UNITS),GATESIM_TIMEOUT=$(GATESIM_TIMEOUT) dv/gate/run.sh rtl $(u) \
+	  $(BUILD)/gate/$(u)/rtl rtl/lmg_default.f &&) true
 
 # Mutant runs, each planted in its own copy under build/mutants
 .PHONY: mutants ci
