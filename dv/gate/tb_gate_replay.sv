@@ -141,8 +141,6 @@ module tb_gate_replay;
   integer naks_received = 0;
   integer passes = 0;
   integer retrains = 0;
-  integer nak_headers = 0;
-  integer last_nak_cycle = -100;
   integer last_credit_vc = -1;
 
   // Decode every flit on tx_half
@@ -207,7 +205,6 @@ module tb_gate_replay;
     if (flit[127:121] !== 7'd0) fail($sformatf("flit %0d reserved descriptor bits %b", seq, flit[127:121]));
     if (flit[2*HalfBits-1-:128] !== 128'd0) fail($sformatf("flit %0d CRC or parity bytes not zero", seq));
     if (header[AckTypeLsb+:2] === AckNak) begin
-      nak_headers = nak_headers + 1;
       fail($sformatf("flit %0d carries a NAK with adv.nak_valid low", seq));
     end else if (header[AckTypeLsb+:2] !== AckAck || header[AckSeqLsb+:SeqBits] !== OwnAck[SeqBits-1:0]) begin
       fail($sformatf("flit %0d ACK field type %0d seq %0d, expected ACK of %0d", seq,
@@ -399,6 +396,7 @@ module tb_gate_replay;
     if (data_flits != NumFirstFlits + 1) fail($sformatf("%0d data flits, expected %0d", data_flits, NumFirstFlits + 1));
     if (replays != 2) fail($sformatf("%0d replays, expected 2", replays));
     if (expiries != 1) fail($sformatf("%0d timer expiries, expected 1", expiries));
+    if (naks_received != 1) fail($sformatf("%0d nak_received pulses, expected 1", naks_received));
     if (passes != 0) fail($sformatf("%0d go-back-N passes, expected none", passes));
     if (retrains != 0) fail($sformatf("%0d retrain requests, expected none", retrains));
     if (null_flits == 0) fail("no null flit seen");
