@@ -26,6 +26,10 @@ Command                         Result
 ``make pnr``                    Every unit of ``PNR_UNITS`` from RTL to a routed layout,
                                 then the sign-off check below
 ``make pnr-UNIT``               The same for one unit
+``make gatesim``                Every unit of ``PNR_UNITS`` synthesized if needed, then its
+                                netlist simulated in Icarus (see Gate-level simulation)
+``make gatesim-UNIT``           The same for one unit
+``make gatesim-rtl``            The same testbenches on the RTL in Verilator
 =============================== ==========================================================
 
 Two units have a build parameter that selects the receive half. You synthesize it with the
@@ -181,6 +185,39 @@ leaf netlists. The timing step is the limit. It took 3.9 GB for the 776,117 cell
 1.1 million, the reduction ALU and the context units). At the same rate, the timing step of the
 tile needs about 27 GB, which is more than this machine has. To time the tile here, each leaf
 must be replaced by a timing model of its boundary.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gatesim`` simulates the synthesized netlist of each unit of ``PNR_UNITS`` (``lmg_crc``,
+the generator, and ``lmg_replay``) in Icarus Verilog. It first asks the flow for
+``build/syn/results/asap7/UNIT/base/1_2_yosys.v``, which synthesizes the unit when the netlist
+is missing or older than the RTL, and then compiles the netlist with the unit's testbench from
+``dv/gate/``, the standard-cell models of the platform and the macro models of ``syn/models/``.
+The run is zero-delay without SDF, so it checks function and reset but not timing. The
+testbenches and their results are described in the test plan (section Gate-level simulation).
+
+The cell models are read unmodified from
+``$(FLOW_HOME)/platforms/asap7/verilog/stdcell`` (the RVT files of the TT corner, whose
+functions are those of every corner). Icarus 13 prints "sorry: ifnone with an edge-sensitive
+path is not supported" for specify paths of the sequential cells. Those paths carry only
+delays, so ``dv/gate/run.sh`` counts the message and fails on any other compile message. The
+flip-flop models take their data from the delayed signals of their timing checks, which Icarus
+joins to the cell pins when it ignores the checks.
+
+The macro models of the platform are not used. ``fakeram7_64x256`` is a black box there, and
+the models of ``fakeram7_256x256`` and ``fakeram7_2048x39`` stop Icarus with a syntax error at
+the ``*>`` path of their specify block. They also behave unlike the macro that the mapping
+assumes: a write ORs the data into the old word, and the output goes to X while ``ce_in`` is
+low. The models in ``syn/models/`` hold their output as described under RAM mapping.
+
+The whole tile is not simulated at gate level, because it is too large for Icarus. Its joined
+netlist will hold at least 5.3 million cells (see Bottom-up run of the tile), and the top-level
+test runs two tiles. For the 31,288 cells of ``lmg_crc`` (``make gatesim-lmg_crc``) the
+compiler peaked at 354 MB and the simulator at 134 MB, about 11 KB and 4 KB per cell. At that
+rate one tile needs about 60 GB to compile and 23 GB to run, more than this machine has
+(24 GB), and Icarus runs on one thread. The tile also has no netlist yet, because ``make
+synth`` has not completed.
 
 Constraints
 -----------
@@ -420,4 +457,5 @@ The following runs were not made or did not finish:
   them hold buffers), and its worst slack over both corners, with placement parasitics, was
   567.9 ps for setup and 0.0 ps for hold. That run used an output hold time of 50 ps, which
   the constraints have since lowered to 20 ps.
-- Simulation of a synthesized netlist in Icarus has not been set up.
+- ``make gatesim`` covers the two units of ``PNR_UNITS`` only. The ``lmg_crc`` checker, the
+  other units and the tile have not been simulated at gate level.
