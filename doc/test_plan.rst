@@ -875,6 +875,78 @@ the earlier steps assumed and the later steps assumed in the cycle before, which
 because the first invariant to fail would fail its own step. With ``ProofStep`` left at -1 the
 harness asserts every step at once.
 
+Gate-level simulation
+---------------------
+
+``make gatesim`` runs one testbench per unit of ``PNR_UNITS`` on the netlist that the flow
+synthesized, in Icarus Verilog and outside CI (see the synthesis document, section Gate-level
+simulation, for the netlist and the cell models). Each testbench is plain SystemVerilog on the
+flat port vectors of the netlist, so the same file also runs on the RTL. Nothing is
+initialized, so every register starts at X. The testbench holds ``rst_n`` low from time 0 for
+four cycles with known inputs and checks the control outputs listed below in every cycle from
+the first clock edge to the end. Each output is reported as known in every cycle or with the
+cycles in which it was X or Z. Then it runs one directed test whose expected values do not come
+from the design.
+
+====================== ====================== =================================================
+Unit (testbench)       Outputs checked        Directed test
+====================== ====================== =================================================
+``lmg_crc``            ``out_half.valid``,    16 flits (all zeros, all ones and 14 random ones
+(``tb_gate_crc``)      ``out_half.second``,   from seed 1), halves back to back and 0 to 2
+                       ``out_flit.valid``,    idle cycles between flits. Every half must leave
+                       ``out_flit.good``,     in order 2 cycles after it entered, with bytes
+                       ``out_ctl.valid``,     240 to 247 equal to the CRC-64/XZ written by
+                       ``crc_error``          ``dv/gate/crc_vectors.py`` and every other byte
+                                              unchanged. The checker outputs must stay low.
+                                              All 32 halves must arrive.
+``lmg_replay``         ``new_ready``,         Six flits are sent, then ACK 3, NAK 4 and ACK 6
+(``tb_gate_replay``)   ``nak_taken``,         arrive on ``rx_ctl``, and a seventh flit is left
+                       ``tx_half.valid``,     unacknowledged with a replay period of 100
+                       ``tx_half.second``,    cycles until it is replayed, then ACK 7. Flit 4
+                       ``ack_point``,         must be replayed exactly once, 3 or 4 cycles
+                       ``retrain_request``,   after the NAK, the timer must expire once, 98
+                       ``flit_sent``,         to 102 cycles after the seventh flit went out,
+                       ``replay``,            and replay it within 6 cycles, and
+                       ``go_back_n``,         ``ack_point`` must follow every ACK within 8
+                       ``timer_expiry``,      cycles. At the end the counts must be 7 data
+                       ``nak_received``       flits, 2 replays, 1 expiry, 1 NAK received, no
+                                              go-back-N pass, no retrain request and at
+                                              least one null flit.
+====================== ====================== =================================================
+
+The CRC script computes CRC-64/XZ bit by bit from the polynomial of the interface
+specification, checks it against the check value given there before it writes any vector, and
+writes the vectors into ``build/gate/lmg_crc/`` with two generated-file lines at the top. The
+replay testbench decodes every flit on ``tx_half`` and checks it against the header rules of
+the replay unit document (sequence of data and null flits, ACK of ``adv.ack_seq``, credit VCs
+in turn with their limits, zero reserved bits, CRC and parity bytes) and the body of every data
+flit against the body it handed over. It also checks that ``flit_sent`` pulses exactly with
+each first half, ``replay`` only with a first half, and that halves leave back to back.
+
+A run fails on an X or Z on a checked output in any cycle, on any mismatch, when the situation
+it aims at did not arise, on a missing netlist, cell model, macro model, testbench or vector
+file, on any compile message other than the specify paths of the cell models, on the
+testbench's cycle limit (2,000 cycles for ``lmg_crc`` and 3,000 for ``lmg_replay``) and when it
+runs past ``GATESIM_TIMEOUT`` seconds (120). Logs are in ``build/gate/UNIT/``.
+
+Icarus 13 cannot read the RTL. It stops at the named assignment pattern of the configuration
+constants in ``lmg_pkg``, and it does not support the concurrent assertions that the modules
+carries. ``make gatesim-rtl`` therefore runs the same testbenches on the RTL in Verilator, from
+random initial state with assertions on. Verilator has no X, so that run compares behaviour
+only.
+
+======================= ========================================= ===============================
+Run                     ``lmg_crc``                               ``lmg_replay``
+======================= ========================================= ===============================
+``make gatesim``        FAIL: ``out_half.second`` is X in cycles  PASS
+                        1 to 9 (through reset until the first
+                        half reaches the output). Every other
+                        output is known in every cycle and all
+                        32 halves match
+``make gatesim-rtl``    PASS                                      PASS, with every event at the
+                                                                  same cycle as the netlist
+======================= ========================================= ===============================
+
 Coverage
 --------
 
