@@ -23,6 +23,12 @@ Missed targets and failing tests
   in which the lane forms the high half of its sum for both carries. The first measured
   -103.4 ps. In the tile that input comes from a register and carries no input delay.
 
+* ``gate_lmg_crc`` (``make gatesim-lmg_crc``) fails because ``out_half.second`` of the CRC
+  generator's synthesized netlist is X from reset until the first half reaches the output
+  (cycles 1 to 9 of the test). That flag is not reset. Every other control output is known
+  in every cycle, and all 32 halves match the CRC-64/XZ vectors. The same testbench passes on
+  the RTL in Verilator (``make gatesim-rtl``), which has no X.
+
 Features not built yet
 ----------------------
 
@@ -46,7 +52,13 @@ Features not built yet
   with the ABC area script, was stopped after 44 minutes in ABC mapping), and the timing of
   ``lmg_red_gate`` run alone did not finish, so their timing is not known.
   ``make pnr`` has not reached a routed layout.
-* Gate-level simulation of the synthesized netlist in Icarus is not set up.
+* No top-level test has run on a synthesized netlist. Gate-level simulation (``make
+  gatesim``) runs a unit testbench on the netlists of the units of ``PNR_UNITS`` (``lmg_crc``
+  and ``lmg_replay``) instead. The tile's netlist will hold at least 5.3 million cells, and
+  at the rate measured on ``lmg_crc`` Icarus would need about 60 GB to compile one tile and
+  23 GB to run it, while the top-level test runs two. ``make synth`` has not produced the
+  tile's netlist either. The ``lmg_crc`` checker and the other units have not been simulated at
+  gate level.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
