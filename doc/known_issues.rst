@@ -23,12 +23,6 @@ Missed targets and failing tests
   in which the lane forms the high half of its sum for both carries. The first measured
   -103.4 ps. In the tile that input comes from a register and carries no input delay.
 
-* ``gate_lmg_crc`` (``make gatesim-lmg_crc``) fails because ``out_half.second`` of the CRC
-  generator's synthesized netlist is X from reset until the first half reaches the output
-  (cycles 1 to 9 of the test). That flag is not reset. Every other control output is known
-  in every cycle, and all 32 halves match the CRC-64/XZ vectors. The same testbench passes on
-  the RTL in Verilator (``make gatesim-rtl``), which has no X.
-
 Features not built yet
 ----------------------
 

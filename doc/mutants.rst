@@ -193,7 +193,7 @@ its own copy only.
      - Planted fault and result
    * - M001
      - crc (``tb_crc``)
-     - ``lmg_crc.sv:140``
+     - ``lmg_crc.sv:141``
      - control
      - drop_not
      - Old: ``have_first <= !s1_second;``
@@ -203,7 +203,7 @@ its own copy only.
        Result: **killed** (tb_crc: checker latency 22, expected 3)
    * - M002
      - crc (``tb_crc``)
-     - ``lmg_crc.sv:103``
+     - ``lmg_crc.sv:104``
      - datapath
      - drop_term
      - Old: ``assign next_state = (s1_second ? carry_term : seed_term) ^ block_term;``

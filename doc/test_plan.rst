@@ -938,11 +938,7 @@ only.
 ======================= ========================================= ===============================
 Run                     ``lmg_crc``                               ``lmg_replay``
 ======================= ========================================= ===============================
-``make gatesim``        FAIL: ``out_half.second`` is X in cycles  PASS
-                        1 to 9 (through reset until the first
-                        half reaches the output). Every other
-                        output is known in every cycle and all
-                        32 halves match
+``make gatesim``        PASS                                      PASS
 ``make gatesim-rtl``    PASS                                      PASS, with every event at the
                                                                   same cycle as the netlist
 ======================= ========================================= ===============================

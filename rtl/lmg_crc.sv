@@ -78,15 +78,16 @@ module lmg_crc
   // Stage 1, group terms
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
+      s1_valid  <= 1'b0;
+      s1_second <= 1'b0;
     end else begin
       s1_valid <= in_half.valid;
+      if (in_half.valid) s1_second <= in_half.second;
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_half.valid) begin
-      s1_second  <= in_half.second;
       s1_data    <= in_half.data;
       s1_partial <= partial;
     end
@@ -200,15 +201,16 @@ module lmg_crc
     // Stage 2, insert the CRC into half 1
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        out_valid <= 1'b0;
+        out_valid  <= 1'b0;
+        out_second <= 1'b0;
       end else begin
         out_valid <= s1_valid;
+        if (s1_valid) out_second <= s1_second;
       end
     end
 
     always_ff @(posedge clk) begin
       if (s1_valid) begin
-        out_second <= s1_second;
         out_data   <= s1_data;
         if (s1_second) begin
           out_data[CrcLsb+:CrcBits] <= crc_value;
