@@ -213,7 +213,7 @@ low. The models in ``syn/models/`` hold their output as described under RAM mapp
 
 The whole tile is not simulated at gate level, because it is too large for Icarus. Its joined
 netlist will hold at least 5.3 million cells (see Bottom-up run of the tile), and the top-level
-test runs two tiles. For the 31,288 cells of ``lmg_crc`` (``make gatesim-lmg_crc``) the
+test runs two tiles. For the 31,164 cells of ``lmg_crc`` (``make gatesim-lmg_crc``) the
 compiler peaked at 354 MB and the simulator at 134 MB, about 11 KB and 4 KB per cell. At that
 rate one tile needs about 60 GB to compile and 23 GB to run, more than this machine has
 (24 GB), and Icarus runs on one thread. The tile also has no netlist yet, because ``make
