@@ -131,8 +131,8 @@ ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 .PHONY: synth synth-units synth-parts pnr FORCE
 
-# Full-size synthesis and timing of the tile, bottom-up
-synth: synth-bottom-up-lmg_tile
+# Full-size synthesis of the tile, bottom-up, timed with a timing model of every leaf
+synth: synth-models-lmg_tile
 synth-units: $(addprefix synth-,$(SYN_UNITS))
 synth-parts: $(addprefix synth-,$(SYN_PARTS))
 synth-%:
@@ -211,6 +211,42 @@ synth-bottom-up-$(1):
 	python3 syn/check_timing.py $(1) $(BUILD)/syn/reports/asap7/$(1)/bottom_up/synth_timing.rpt
 endef
 $(foreach d,$(SYN_BOTTOM_UP),$(eval $(call bottom_up_rule,$(d))))
+
+# Timing of each leaf alone and its timing model at every corner, by the standalone timer,
+# which needs no layout database. The time and peak memory of each run end its log.
+SYN_STA = /usr/bin/time -f 'sta: %e s elapsed, %U s user, peak %M KB' sta -no_init -exit \
+          -threads $(or $(NUM_CORES),3)
+SYN_CORNERS = WC BC
+define leaf_model_rule
+$(SYN_LEAF_DIR)/$(call leaf_name,$(1)).models: $(SYN_LEAF_DIR)/$(call leaf_name,$(1)).v \
+    syn/leaf_timing.tcl syn/constraints.sdc
+	@echo "synth: timing models of leaf $(1)"
+	rm -f $$@ $(foreach c,$(SYN_CORNERS),$(SYN_LEAF_DIR)/$(call leaf_name,$(1)).$(c).*)
+	$(foreach c,$(SYN_CORNERS),$(ORFS) DESIGN_NAME=$(call leaf_module,$(1)) \
+	  FLOW_VARIANT=$(call leaf_variant,$(1)) OPENROAD_CMD="$(SYN_STA)" \
+	  RUN_SCRIPT=$(CURDIR)/syn/leaf_timing.tcl RUN_LOG_NAME_STEM=leaf_timing_$(c) \
+	  LMG_LEAF=$(call leaf_name,$(1)) LMG_LEAF_DIR=$(SYN_LEAF_DIR) LMG_CORNER=$(c) run &&) true
+	cd $(SYN_LEAF_DIR) && ls $(foreach c,$(SYN_CORNERS),$(call leaf_name,$(1)).$(c).lib \
+	  $(call leaf_name,$(1)).$(c).timing $(call leaf_name,$(1)).$(c).paths) > $$@ \
+	  || { rm -f $$@; echo "synth: leaf $(1) has no timing models"; exit 1; }
+endef
+$(foreach l,$(sort $(foreach d,$(SYN_BOTTOM_UP),$(SYN_LEAVES_$(d)))),$(eval $(call leaf_model_rule,$(l))))
+
+# Glue timed with the leaf models, and the inside of every leaf from its own run
+define models_rule
+.PHONY: synth-models-$(1)
+synth-models-$(1):
+	@$(MAKE) --no-print-directory -j$(SYN_LEAF_JOBS) $(SYN_GLUE_DIR)/$(1).v \
+	  $(patsubst %.v,%.models,$(call leaf_netlists,$(1)))
+	@echo "synth: timing $(1) with leaf models"
+	rm -f $(BUILD)/syn/reports/asap7/$(1)/models/synth_timing.rpt
+	$(ORFS) DESIGN_NAME=$(1) FLOW_VARIANT=models OPENROAD_CMD="$(SYN_STA)" \
+	  RUN_SCRIPT=$(CURDIR)/syn/timing_models.tcl RUN_LOG_NAME_STEM=timing_models \
+	  LMG_GLUE=$(SYN_GLUE_DIR)/$(1).v LMG_LEAF_DIR=$(SYN_LEAF_DIR) \
+	  LMG_LEAVES='$(call leaf_table,$(1))' run
+	python3 syn/check_timing.py $(1) $(BUILD)/syn/reports/asap7/$(1)/models/synth_timing.rpt
+endef
+$(foreach d,$(SYN_BOTTOM_UP),$(eval $(call models_rule,$(d))))
 
 # Layout per unit, then setup, hold and router DRC at both corners
 pnr: $(addprefix pnr-,$(PNR_UNITS))

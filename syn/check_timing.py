@@ -41,6 +41,18 @@ def main():
             fail(f"no single summary line for corner {corner}")
         print(f"check_timing: {corner} setup WNS {found[0][1]} ps TNS {found[0][2]} ps")
 
+    # Source of the worst slacks when the leaves were timed as models
+    if lines and lines[0].endswith("with leaf timing models"):
+        for corner in CORNERS:
+            for check in ("setup", "hold"):
+                found = [line for line in lines if line.startswith(f"worst: {corner} {check} ")]
+                if len(found) != 1:
+                    fail(f"no single source of the worst {check} slack at {corner}")
+                print(f"check_timing: {corner} worst {check} {found[0].split(' ', 3)[3]}")
+        for line in lines:
+            if line.startswith(("boundary: ", "leaf: ")):
+                print(f"check_timing: {line}")
+
     # Sections
     for section in SECTIONS:
         if not any(line.startswith(section) for line in lines):

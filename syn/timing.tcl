@@ -45,55 +45,9 @@ foreach corner $::env(CORNERS) {
 }
 report_design_area >> $report
 
-# Units of the tile, most specific first, as instance paths without generate indices
-if {$design eq "lmg_tile"} {
-  set port g_port.u_port
-  set ctx g_red.u_red_engine.u_ctx
-  set units [list \
-    lmg_tx_ingress     $port.u_tx_pack.u_ingress \
-    lmg_tx_result      $port.u_tx_pack.u_result \
-    lmg_tx_credit      $port.u_tx_pack.u_credit \
-    lmg_tx_arbiter     $port.u_tx_pack.u_arbiter \
-    lmg_tx_gearbox     $port.u_tx_pack.u_gearbox \
-    lmg_tx_pack        $port.u_tx_pack \
-    lmg_replay         $port.u_replay \
-    lmg_crc_gen        $port.u_crc_gen \
-    lmg_fec_enc        $port.u_fec_enc \
-    lmg_phy_adapt      $port.u_phy_adapt \
-    lmg_lsm            $port.u_lsm \
-    lmg_fec_dec        $port.u_fec_dec \
-    lmg_crc_chk        $port.u_crc_chk \
-    lmg_rx_reorder     $port.u_rx_order.u_reorder \
-    lmg_rx_unpack      $port.u_rx_order.u_unpack \
-    lmg_rx_buffer      $port.u_rx_order.g_vc.u_buffer \
-    lmg_rx_deliver     $port.u_rx_order.u_deliver \
-    lmg_rx_order       $port.u_rx_order \
-    lmg_port           $port \
-    lmg_red_regs       $ctx.u_regs \
-    lmg_red_ctx_table  $ctx.u_table \
-    lmg_red_gate       $ctx.u_gate \
-    lmg_red_stage_ram  $ctx.g_port.u_stage_ram \
-    lmg_red_ctx        $ctx \
-    lmg_red_alu        g_red.u_red_engine.u_alu \
-    lmg_red_out        g_red.u_red_engine.u_out \
-    lmg_red_engine     g_red.u_red_engine \
-    lmg_regs           u_regs \
-    lmg_apb_bridge     u_apb_bridge \
-  ]
-} elseif {$design eq "lmg_red_ctx"} {
-  set units [list \
-    lmg_red_regs       u_regs \
-    lmg_red_ctx_table  u_table \
-    lmg_red_gate       u_gate \
-    lmg_red_stage_ram  g_port.u_stage_ram \
-  ]
-} elseif {$design eq "lmg_replay" && $::env(FLOW_VARIANT) eq "bottom_up"} {
-  set units [list lmg_replay_nak_queue u_nak_queue]
-} elseif {$design eq "lmg_red_alu" && $::env(FLOW_VARIANT) eq "bottom_up"} {
-  set units [list lmg_red_lane g_stage.u_stage.g_lane.u_lane]
-} else {
-  set units {}
-}
+source [file join [file dirname [info script]] units.tcl]
+set variant [expr {[info exists ::env(FLOW_VARIANT)] ? $::env(FLOW_VARIANT) : "base"}]
+set units [design_units $design $variant]
 lappend units "$design (other)" ""
 
 # Name the unit of an instance path

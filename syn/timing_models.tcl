@@ -1,0 +1,260 @@
+# Timing of a glue netlist with its leaves as timing models
+
+source [file join [file dirname [info script]] units.tcl]
+
+set design $::env(DESIGN_NAME)
+set corners $::env(CORNERS)
+set leaf_dir $::env(LMG_LEAF_DIR)
+set report $::env(REPORTS_DIR)/synth_timing.rpt
+puts "timing models: $design from $::env(LMG_GLUE)"
+
+# Check that every leaf has its netlist, models and figures
+set leaves {}
+foreach {name module params} $::env(LMG_LEAVES) {
+  set files [list $name.v]
+  foreach corner $corners {
+    lappend files $name.$corner.lib $name.$corner.timing $name.$corner.paths
+  }
+  foreach file $files {
+    if {![file exists $leaf_dir/$file]} {
+      puts "timing models: FAILED: leaf $name has no $leaf_dir/$file"
+      exit 1
+    }
+  }
+  lappend leaves $name
+}
+
+# Read the cell libraries and the leaf models of every corner, then the glue
+define_corners {*}$corners
+foreach corner $corners {
+  foreach lib $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
+  foreach leaf $leaves {
+    read_liberty -corner $corner $leaf_dir/$leaf.$corner.lib
+  }
+}
+read_verilog $::env(LMG_GLUE)
+link_design $design
+read_sdc $::env(SDC_FILE)
+
+# Resets are buffered only at placement, so only data pins are timed here
+set_false_path -to [all_registers -async_pins]
+
+# Read the figures of each leaf
+foreach leaf $leaves {
+  set instances($leaf) [get_cells -quiet -filter "ref_name == $leaf" *]
+  if {[llength $instances($leaf)] == 0} {
+    puts "timing models: FAILED: leaf $leaf has no instance in $design"
+    exit 1
+  }
+  set scopes($leaf) {}
+  foreach corner $corners {
+    set data [open $leaf_dir/$leaf.$corner.timing]
+    while {[gets $data line] >= 0} {
+      if {[lindex $line 0] eq "corner"} {
+        set internal($leaf,$corner) [lrange $line 2 5]
+      } elseif {$corner eq [lindex $corners 0]} {
+        lappend scopes($leaf) [lrange $line 1 end]
+      }
+    }
+    close $data
+  }
+  set data [open $leaf_dir/$leaf.[lindex $corners 0].paths]
+  set scope_text {}
+  set scope ""
+  foreach line [split [read $data] \n] {
+    if {[regexp {^-- scope \{(.*)\}$} $line -> scope]} {
+      continue
+    }
+    dict append scope_text $scope "$line\n"
+  }
+  close $data
+  set paths($leaf) $scope_text
+}
+
+set out [open $report w]
+puts $out "$design after synth with leaf timing models"
+close $out
+
+# Report each corner. The design figure is the worse of the glue with the leaf boundaries
+# and the inside of every leaf, whose negative slacks count once per instance.
+foreach corner $corners {
+  set setup_ws [sta::worst_slack -scene $corner -max]
+  set setup_tns [sta::total_negative_slack -scene $corner -max]
+  set hold_ws [sta::worst_slack -scene $corner -min]
+  set hold_tns [sta::total_negative_slack -scene $corner -min]
+  set lines [list [format "boundary: %s %s setup WNS %.1f TNS %.1f hold WNS %.1f TNS %.1f ps" \
+    $design $corner $setup_ws $setup_tns $hold_ws $hold_tns]]
+  set setup_from "glue and leaf boundaries"
+  set hold_from "glue and leaf boundaries"
+  foreach leaf $leaves {
+    lassign $internal($leaf,$corner) leaf_setup_ws leaf_setup_tns leaf_hold_ws leaf_hold_tns
+    set count [llength $instances($leaf)]
+    lappend lines [format "leaf: %s instances %d internal %s setup WNS %.1f TNS %.1f hold WNS %.1f TNS %.1f ps" \
+      $leaf $count $corner $leaf_setup_ws $leaf_setup_tns $leaf_hold_ws $leaf_hold_tns]
+    if {$leaf_setup_ws < $setup_ws} {
+      set setup_ws $leaf_setup_ws
+      set setup_from "inside leaf $leaf"
+    }
+    if {$leaf_hold_ws < $hold_ws} {
+      set hold_ws $leaf_hold_ws
+      set hold_from "inside leaf $leaf"
+    }
+    set setup_tns [expr {$setup_tns + $count * $leaf_setup_tns}]
+    set hold_tns [expr {$hold_tns + $count * $leaf_hold_tns}]
+  }
+  set line [format "timing: %s synth %s setup WNS %.1f TNS %.1f hold WNS %.1f TNS %.1f ps" \
+    $design $corner $setup_ws $setup_tns $hold_ws $hold_tns]
+  puts $line
+  lappend lines $line "worst: $corner setup $setup_from" "worst: $corner hold $hold_from"
+  set out [open $report a]
+  puts $out [join $lines \n]
+  close $out
+  report_checks -scenes $corner -path_delay max -group_path_count 5 -format end >> $report
+  report_checks -scenes $corner -path_delay max -fields {fanout cap slew} -digits 1 >> $report
+  report_checks -scenes $corner -path_delay min -group_path_count 5 -format end >> $report
+  report_checks -scenes $corner -path_delay min -fields {fanout cap slew} -digits 1 >> $report
+}
+
+set units [design_units $design models]
+lappend units "$design (other)" ""
+
+# Name the unit of an instance path
+proc unit_of {name} {
+  regsub -all {\\} $name {} name
+  regsub -all {\[[0-9]+\]} [string map {/ .} $name] {} name
+  foreach {unit prefix} $::units {
+    if {$prefix eq "" || [string match "$prefix.*" $name]} {
+      return $unit
+    }
+  }
+}
+
+# Start every unit empty
+set corner [lindex $corners 0]
+foreach {unit prefix} $units {
+  dict set cells $unit 0
+  dict set area $unit 0.0
+  dict set macros $unit {}
+  dict set endpoints $unit {}
+  dict set inside $unit {}
+}
+
+# Count the glue cells
+set leaf_cells [concat {*}[lmap leaf $leaves {set instances($leaf)}]]
+foreach cell [get_cells *] {
+  set ref [get_property $cell ref_name]
+  if {[lsearch -exact $leaves $ref] >= 0} {
+    continue
+  }
+  if {![info exists ref_area($ref)]} {
+    set ref_area($ref) [cell_area $ref [get_lib_cells -of_objects $cell]]
+  }
+  set unit [unit_of [get_name $cell]]
+  dict incr cells $unit
+  dict set area $unit [expr {[dict get $area $unit] + $ref_area($ref)}]
+  if {[string match fakeram* $ref]} {
+    dict lappend macros $unit $ref
+  }
+}
+
+# Add every scope of every leaf instance to the unit that holds it, with its inside worst path
+foreach leaf $leaves {
+  foreach instance $instances($leaf) {
+    set path [get_name $instance]
+    foreach scope $scopes($leaf) {
+      lassign $scope name scope_cells scope_area scope_macros slack path_text
+      set unit [unit_of [expr {$name eq "" ? "$path.x" : "$path.$name.x"}]]
+      dict incr cells $unit $scope_cells
+      dict set area $unit [expr {[dict get $area $unit] + $scope_area}]
+      dict lappend macros $unit {*}$scope_macros
+      if {$slack ne "none"} {
+        dict lappend inside $unit [list $slack $leaf $path $name $path_text]
+      }
+    }
+  }
+}
+
+# Sort the glue endpoints and the leaf inputs by unit
+set macro_cells [get_cells -quiet -filter "ref_name =~ fakeram*" *]
+set macro_pins [get_pins -quiet -filter "direction == input" -of_objects $macro_cells]
+foreach cell $leaf_cells {
+  set leaf_instance([get_name $cell]) 1
+}
+foreach pin [concat [all_registers -data_pins] $macro_pins] {
+  set name [get_full_name $pin]
+  set instance [string range $name 0 [string last / $name]-1]
+  if {![info exists leaf_instance($instance)]} {
+    dict lappend endpoints [unit_of $instance] $pin
+  }
+}
+foreach cell $leaf_cells {
+  dict lappend endpoints [unit_of "[get_name $cell].x"] \
+    {*}[get_pins -quiet -filter "direction == input" -of_objects $cell]
+}
+dict lappend endpoints "$design (other)" {*}[all_outputs]
+
+# Worst setup path of each unit at the slow corner, at the boundary or inside a leaf
+set out [open $report a]
+puts $out "\n== Units at $corner (cells, area in um2, macros, worst setup slack in ps, path)"
+foreach {unit prefix} $units {
+  set slack none
+  set path_text none
+  dict set worst $unit {}
+  if {[llength [dict get $endpoints $unit]] > 0} {
+    set path [lindex [find_timing_paths -scenes $corner -path_delay max \
+      -to [dict get $endpoints $unit] -group_path_count 1 -endpoint_path_count 1] 0]
+    if {$path ne ""} {
+      set slack [get_property $path slack]
+      set path_text "[get_full_name [get_property $path startpoint]] ->\
+        [get_full_name [get_property $path endpoint]]"
+      dict set worst $unit boundary
+    }
+  }
+  foreach candidate [dict get $inside $unit] {
+    lassign $candidate leaf_slack leaf path name leaf_path
+    if {$slack eq "none" || $leaf_slack < $slack} {
+      set slack $leaf_slack
+      set path_text "$path/[lindex $leaf_path 0] -> $path/[lindex $leaf_path 1] inside leaf $leaf"
+      dict set worst $unit $candidate
+    }
+  }
+  if {$slack ne "none"} {
+    set slack [format %.1f $slack]
+  }
+  puts $out [format "unit: %s cells %d area %.1f macros %d slack %s path %s" $unit \
+    [dict get $cells $unit] [dict get $area $unit] [llength [dict get $macros $unit]] \
+    $slack $path_text]
+}
+
+puts $out "\n== Macros"
+set macro_count {}
+foreach {unit prefix} $units {
+  foreach macro [dict get $macros $unit] {
+    dict incr macro_count $macro
+  }
+}
+dict for {macro count} $macro_count {
+  puts $out "macro: $macro $count"
+}
+puts $out "macros: [::tcl::mathop::+ 0 {*}[dict values $macro_count]]"
+
+puts $out "\n== Worst path of each unit at $corner"
+foreach {unit prefix} $units {
+  set source [dict get $worst $unit]
+  if {$source eq "boundary"} {
+    puts $out "\n-- $unit"
+    close $out
+    report_checks -scenes $corner -path_delay max -to [dict get $endpoints $unit] \
+      -fields {fanout cap slew} -digits 1 >> $report
+    set out [open $report a]
+  } elseif {$source ne ""} {
+    lassign $source leaf_slack leaf path name
+    puts $out "\n-- $unit"
+    puts $out "Inside leaf $leaf at instance $path, as timed by the run of the leaf"
+    puts -nonewline $out [dict get $paths($leaf) $name]
+  }
+}
+close $out
+puts "timing models: report in $report"
