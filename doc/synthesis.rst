@@ -89,12 +89,14 @@ The fakeram macros have one timing model, which is used at both corners.
 Bottom-up run of the tile
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tile is too large for one synthesis run on a shared machine, so ``make synth`` builds it
-bottom-up, as ``make synth-bottom-up-DESIGN`` does for any design that has a leaf list. Each
-leaf is synthesized flat on its own by the same flow as ``make synth-UNIT``, once per parameter
-set. The logic above the leaves (the glue) is then synthesized flat with every leaf as a black
-box, and the netlists are joined and timed by ``syn/timing.tcl`` at both corners.
-``syn/check_timing.py`` checks the report as after any other run. The unit table of the tile
+The tile is too large for one synthesis run on a shared machine, so it is built bottom-up.
+Each leaf is synthesized flat on its own by the same flow as ``make synth-UNIT``, once per
+parameter set. The logic above the leaves (the glue) is then synthesized flat with every leaf
+as a black box. ``make synth-bottom-up-DESIGN`` joins the netlists and times them flat with
+``syn/timing.tcl`` at both corners, which the tile cannot afford here. ``make synth`` runs
+``make synth-models-lmg_tile`` instead, which times the glue with a timing model of every leaf
+(see "Timing with leaf models" below). ``syn/check_timing.py`` checks either report as after
+any other run. The unit table of the tile
 lists the same units as before. A flat leaf netlist keeps the instance names of its registers,
 so the worst path of every part of a leaf is found, but the logic cells that synthesis names
 itself are counted under the leaf and not under its parts. The single run of the whole tile is
@@ -105,8 +107,11 @@ Step                                  Result in ``build/syn/``
 ===================================== =========================================================
 Leaf ``MODULE`` or ``MODULE/VARIANT`` ``leaves/MODULE.v`` or ``leaves/MODULE_VARIANT.v``, with
                                       the module renamed to the file name
+Leaf timing and models                ``leaves/LEAF.CORNER.lib``, ``.timing`` and ``.paths``
+                                      for WC and BC, listed in ``leaves/LEAF.models``
 Glue                                  ``glue/DESIGN.v``
-Join and timing                       ``reports/asap7/DESIGN/bottom_up/synth_timing.rpt``
+Join and timing (flat)                ``reports/asap7/DESIGN/bottom_up/synth_timing.rpt``
+Timing with leaf models               ``reports/asap7/DESIGN/models/synth_timing.rpt``
 ===================================== =========================================================
 
 The leaves of a design are listed in ``SYN_LEAVES_DESIGN`` in the ``Makefile``. A leaf with

@@ -50,8 +50,10 @@ def main():
                     fail(f"no single source of the worst {check} slack at {corner}")
                 print(f"check_timing: {corner} worst {check} {found[0].split(' ', 3)[3]}")
         for line in lines:
-            if line.startswith(("boundary: ", "leaf: ")):
+            if line.startswith(("boundary: ", "leaf: ", "slow input")):
                 print(f"check_timing: {line}")
+        if not any(line.startswith("slow inputs: ") for line in lines):
+            fail("no count of leaf inputs slower than in their model")
 
     # Sections
     for section in SECTIONS:

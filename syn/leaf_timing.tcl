@@ -83,6 +83,12 @@ set hold_tns [sta::total_negative_slack -scene $corner -min]
 puts [format "leaf timing: %s internal %s setup WNS %.1f TNS %.1f hold WNS %.1f TNS %.1f ps" \
   $leaf $corner $setup_ws $setup_tns $hold_ws $hold_tns]
 puts $data [list corner $corner $setup_ws $setup_tns $hold_ws $hold_tns]
+# Write the slew of each input bit, which the setup and hold margins of the model assume
+foreach port [all_inputs -no_clocks] {
+  set slew [expr {max([get_property $port slew_max_rise], [get_property $port slew_max_fall])}]
+  puts $data [list slew [get_full_name $port] $slew]
+}
+
 dict for {scope figures} $scopes {
   set slack none
   set path_text none

@@ -54,7 +54,11 @@ foreach leaf $leaves {
     while {[gets $data line] >= 0} {
       if {[lindex $line 0] eq "corner"} {
         set internal($leaf,$corner) [lrange $line 2 5]
-      } elseif {$corner eq [lindex $corners 0]} {
+      } elseif {$corner ne [lindex $corners 0]} {
+        continue
+      } elseif {[lindex $line 0] eq "slew"} {
+        set model_slew($leaf,[lindex $line 1]) [lindex $line 2]
+      } else {
         lappend scopes($leaf) [lrange $line 1 end]
       }
     }
@@ -194,6 +198,34 @@ foreach cell $leaf_cells {
     {*}[get_pins -quiet -filter "direction == input" -of_objects $cell]
 }
 dict lappend endpoints "$design (other)" {*}[all_outputs]
+
+# Find the leaf inputs that switch slower than in the run of their model. The margins of a
+# model hold for the slew of its own run only, so the slack through such an input is
+# optimistic.
+set slow_inputs {}
+foreach cell $leaf_cells {
+  set leaf [get_property $cell ref_name]
+  foreach pin [get_pins -quiet -filter "direction == input" -of_objects $cell] {
+    set name [get_full_name $pin]
+    set port [string range $name [string last / $name]+1 end]
+    if {![info exists model_slew($leaf,$port)]} {
+      continue
+    }
+    set slew [expr {max([get_property $pin slew_max_rise], [get_property $pin slew_max_fall])}]
+    if {$slew > $model_slew($leaf,$port) + 10.0} {
+      lappend slow_inputs [list [expr {$slew - $model_slew($leaf,$port)}] $name $slew \
+        $model_slew($leaf,$port)]
+    }
+  }
+}
+set out [open $report a]
+puts $out "\n== Leaf inputs slower than in their model at $corner"
+puts $out "slow inputs: [llength $slow_inputs]"
+foreach input [lrange [lsort -real -decreasing -index 0 $slow_inputs] 0 9] {
+  lassign $input over name slew model
+  puts $out [format "slow input: %s slew %.1f ps, %.1f ps in the model" $name $slew $model]
+}
+close $out
 
 # Worst setup path of each unit at the slow corner, at the boundary or inside a leaf
 set out [open $report a]
