@@ -17,8 +17,8 @@ reports and logs go to ``build/syn/``. None of them is committed.
 =============================== ==========================================================
 Command                         Result
 =============================== ==========================================================
-``make synth``                  Synthesis of the full default build (``lmg_tile``) and its
-                                timing at both corners
+``make synth``                  Synthesis of the full default build (``lmg_tile``),
+                                bottom-up, and its timing at both corners with leaf models
 ``make synth-UNIT``             The same for one unit, for example ``make synth-lmg_fec``
 ``make synth-units``            Every unit of ``SYN_UNITS``, one after another
 ``make synth-parts``            Every part of ``SYN_PARTS`` (one reduction lane, one AES
@@ -182,14 +182,120 @@ integer lane. The input bit drives 129 pins without a buffer, which adds 257 ps 
 slow edge at the first gate. Synthesis does not buffer such a net, because the flow repairs
 fanout only at placement. The lane run alone has 242.3 ps on a path of the same shape.
 
-``make synth`` has not been run on the tile. Its glue elaboration is small: an elaboration of
-the whole tile with the options of the glue run (a Yosys run outside make) peaked at 0.56 GB,
-and ``syn/leaves.tcl`` then bound all 142 leaf instances, with port-only stand-ins for the
-leaf netlists. The timing step is the limit. It took 3.9 GB for the 776,117 cells of
-``lmg_red_alu``, and the joined tile will hold at least 5.3 million cells (four ports of about
-1.1 million, the reduction ALU and the context units). At the same rate, the timing step of the
-tile needs about 27 GB, which is more than this machine has. To time the tile here, each leaf
-must be replaced by a timing model of its boundary.
+The glue elaboration of the whole tile is small: an elaboration with the options of the glue
+run (a Yosys run outside make) peaked at 0.56 GB, and ``syn/leaves.tcl`` then bound all 142
+leaf instances, with port-only stand-ins for the leaf netlists. The flat timing step is the
+limit. It took 3.9 GB for the 776,117 cells of ``lmg_red_alu``, and the joined tile will hold
+at least 5.3 million cells (four ports of about 1.1 million, the reduction ALU and the context
+units). At the same rate, the flat timing of the tile needs about 27 GB, which is more than
+this machine has, so the tile is timed with leaf models.
+
+Timing with leaf models
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-models-DESIGN`` (and ``make synth`` for the tile) times a bottom-up design in two
+steps, both with the standalone OpenSTA (``sta``), which needs no layout database.
+
+After its synthesis, ``syn/leaf_timing.tcl`` reads each leaf netlist once per corner with
+``syn/constraints.sdc``, as if the leaf were a design of its own. It first writes the
+extracted timing model of the leaf (``write_timing_model``), a Liberty cell with setup and
+hold margins from each input to the leaf clock, clock-to-output delays, and input-to-output
+delays for paths that cross the leaf without a register. It then excludes the paths from the
+leaf inputs and to the leaf outputs and times what is left, which is the inside of the leaf
+(register to register, register to macro and macro to register). It writes the worst slack
+and total negative slack of the inside, the cells, area, macros and worst inside path of each
+scope of the flat netlist, and the slew of every input bit in the leaf run.
+
+``syn/timing_models.tcl`` then reads the glue netlist with the leaf models as library cells at
+both corners and the same ``syn/constraints.sdc``. It times the glue and every path that
+crosses a leaf boundary. The figure of the design at a corner is the worse of that and the
+inside of every leaf. The total negative slack adds each leaf's inside figure once per
+instance. The report has the usual corner lines, unit table, macro section and worst path of
+each unit, so ``syn/check_timing.py`` reads it as any other. It also has these lines, which
+the check prints:
+
+=================== ===========================================================================
+Line                Content
+=================== ===========================================================================
+``boundary:``       Slacks of the glue and the leaf boundaries at one corner
+``leaf:``           Instances and inside slacks of one leaf at one corner
+``worst:``          Whether the worst setup or hold slack of a corner is at the boundaries or
+                    inside a leaf, and which
+``slow inputs:``    Count of leaf input pins whose slew in the design is more than 10 ps above
+                    that of the leaf run, followed by the ten worst (``slow input:``)
+=================== ===========================================================================
+
+Cells, area and macros of a unit are counted from the glue netlist and from each leaf
+netlist, once per instance, so they equal those of the flat join. A unit that holds part of a
+leaf gets that part's inside worst path, with the instance path of the leaf in front. A path
+that ends at a leaf input is counted under the unit of the leaf instance. Macro area is the
+size in the macro LEF, as in the layout database of the other runs.
+
+The method assumes the following, and leaves these effects out:
+
+* There is no optimization across a leaf boundary, as in the flat join of the bottom-up run.
+* Clocks are ideal in both steps, as in every synthesis report.
+* A setup or hold margin of a model is one number, taken at the slew that the leaf's own run
+  gives its input (``BUFx2_ASAP7_75t_R`` driving the input pins of the leaf). A slower input
+  edge in the design makes the first gates inside the leaf slower, and the model does not see
+  it. The slack of a path through such an input is optimistic, and the report lists these
+  inputs under "Leaf inputs slower than in their model".
+* The margins and input-to-output delays of a model include the delay of that input driver,
+  which the glue adds again with its own driver, so a path into a leaf is pessimistic by a few
+  picoseconds.
+* Output delays of a model follow the load in the design, through the table of the cell that
+  drives the leaf output.
+* Reset pins are not timed, as in the flat runs.
+
+The model writer of the OpenSTA in use takes the input-to-output and clock-to-output delays
+over every corner defined in its run, so a BC model written next to WC would carry WC delays.
+Each corner of a leaf therefore has its own run.
+
+The two small bottom-up designs are timed both ways on the same netlists, with the
+figures below (the flat join with ``make synth-bottom-up-DESIGN``, the models with ``make
+synth-models-DESIGN``). Cells and area of every unit are the same in both. These runs are of
+the current RTL, which is later than that of the bottom-up figures above.
+
+=========================== ========== ========== ========== =========================================
+Run                         Setup WC   TNS WC     Setup BC   Worst path at WC
+=========================== ========== ========== ========== =========================================
+``lmg_replay`` flat join    -348.6     -30,687.3  585.0      ``rx_ctl[20]`` to ``entry_q[0]`` of the
+                                                             NAK queue
+``lmg_replay`` models       -354.5     -3,668.8   579.4      ``rx_ctl[20]`` to the NAK queue input
+                                                             ``op_seq[0]``
+``lmg_red_alu`` flat join   -383.5     -143,555.2 612.4      ``alu_req[4135]`` to ``u_word.high_q1``
+                                                             of lane 0
+``lmg_red_alu`` models      -184.3     -9,712.4   662.7      ``alu_req[4135]`` to the lane input
+                                                             ``fmt[1]``
+=========================== ========== ========== ========== =========================================
+
+For ``lmg_replay`` the worst path is the same, and the models are 5.9 ps (WC) and 5.6 ps (BC)
+pessimistic, which is the input driver delay counted twice. The total negative slack is not
+comparable, because a model input stands for every register it reaches and counts once.
+
+For ``lmg_red_alu`` the models are 199 ps optimistic at WC. The path is the same, but the
+input bit drives 257 pins of the lanes without a buffer, and its edge reaches the lanes with a
+slew of 1,095 ps, against 39.6 ps in the lane run. The first gate inside the lane then takes
+206 ps instead of a few tens. The report lists 2,470 such inputs, with this one first. The
+figure of a design with slow leaf inputs is therefore a lower bound on the violation, not the
+violation, until those nets are buffered (which the flow does at placement).
+
+===================================== ============= =========== =============================================================
+Step (design)                         Elapsed       Peak memory Notes
+===================================== ============= =========== =============================================================
+Leaf models, ``lmg_replay_nak_queue`` 10 s a corner 0.15 GB     2,782 cells
+Leaf models, ``lmg_red_lane``         9 s a corner  0.16 GB     7,424 cells
+Leaf models, ``lmg_tx_pack``          260 s (WC)    1.44 GB     302,357 cells and 2,496 input bits, 217 s in the model writer
+Models timing, ``lmg_replay``         15 s          0.32 GB     One leaf instance
+Models timing, ``lmg_red_alu``        43 s          0.54 GB     96 leaf instances
+Flat join, ``lmg_replay``             59 s          0.39 GB     Whole make target, with synthesis
+Flat join, ``lmg_red_alu``            202 s         3.85 GB     Whole make target, with synthesis
+===================================== ============= =========== =============================================================
+
+The model writer runs one arrival search per input bit and visits every end point of the leaf
+each time, so its time grows with input bits times the size of the leaf. The times are the
+wall clock of one ``sta`` run at three threads, which ends its log
+(``build/syn/logs/asap7/MODULE/VARIANT/leaf_timing_CORNER.log``).
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
