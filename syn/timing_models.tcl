@@ -10,6 +10,7 @@ puts "timing models: $design from $::env(LMG_GLUE)"
 
 # Check that every leaf has its netlist, models and figures
 set leaves {}
+set missing {}
 foreach {name module params} $::env(LMG_LEAVES) {
   set files [list $name.v]
   foreach corner $corners {
@@ -17,11 +18,19 @@ foreach {name module params} $::env(LMG_LEAVES) {
   }
   foreach file $files {
     if {![file exists $leaf_dir/$file]} {
-      puts "timing models: FAILED: leaf $name has no $leaf_dir/$file"
-      exit 1
+      puts "timing models: leaf $name has no $leaf_dir/$file"
+      lappend missing $name
     }
   }
   lappend leaves $name
+}
+if {[llength $missing] > 0} {
+  puts "timing models: FAILED: missing leaves [lsort -unique $missing]"
+  exit 1
+}
+if {![file exists $::env(LMG_GLUE)]} {
+  puts "timing models: FAILED: no glue netlist $::env(LMG_GLUE)"
+  exit 1
 }
 
 # Read the cell libraries and the leaf models of every corner, then the glue
