@@ -26,8 +26,11 @@ Missed targets and failing tests
 Features not built yet
 ----------------------
 
-* ``make synth`` of the whole tile has not completed. It was stopped in technology mapping at
-  9.3 GB after 49 minutes, so the tile has no slack, area or macro figure. Of the units,
+* ``make synth`` of the whole tile has not completed, so the tile has no slack, area or macro
+  figure. The one-run synthesis (``make synth-lmg_tile``) was stopped in technology mapping at
+  9.3 GB after 49 minutes. ``make synth`` now builds the tile bottom-up and times it with a
+  timing model of every leaf, and it cannot finish until every leaf, ``lmg_red_ctx_table``
+  included, has been synthesized. Of the units,
   ``lmg_tx_pack``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker, ``lmg_phy_adapt`` and
   ``lmg_red_out`` meet setup at both corners after synthesis (``make synth-UNIT``), and so do
   the parts ``lmg_red_lane``, ``lmg_sec_aes_pipe`` and ``lmg_sec_ghash``. ``lmg_replay``
@@ -56,6 +59,13 @@ Features not built yet
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
+
+* Timing with leaf models (``make synth-models-DESIGN`` and ``make synth``) takes the setup
+  and hold margins of a leaf input at the slew of the leaf's own run. Where the design drives
+  a leaf input with a slower edge, the slack is optimistic. ``lmg_red_alu`` shows -184.3 ps
+  with models against -383.5 ps flat (``make synth-bottom-up-lmg_red_alu``), because one input
+  bit reaches 257 lane pins unbuffered with a 1,095 ps slew. The report lists such inputs, but
+  the figure is not corrected for them.
 
 * The rank gate is proved at 1 and 32 contexts. At the shipped 256 contexts the proof did not
   finish in 5 minutes, so that size is checked only by the SVA in simulation.
