@@ -271,7 +271,9 @@ Run                         Setup WC   TNS WC     Setup BC   Worst path at WC
 
 For ``lmg_replay`` the worst path is the same, and the models are 5.9 ps (WC) and 5.6 ps (BC)
 pessimistic, which is the input driver delay counted twice. The total negative slack is not
-comparable, because a model input stands for every register it reaches and counts once.
+comparable, because a model input stands for every register it reaches and counts once. Hold
+slack is the same both ways in both designs (70.3 ps at WC and 27.2 ps at BC for
+``lmg_replay``, 67.2 ps and 26.9 ps for ``lmg_red_alu``).
 
 For ``lmg_red_alu`` the models are 199 ps optimistic at WC. The path is the same, but the
 input bit drives 257 pins of the lanes without a buffer, and its edge reaches the lanes with a
