@@ -287,7 +287,7 @@ Step (design)                         Elapsed       Peak memory Notes
 ===================================== ============= =========== =============================================================
 Leaf models, ``lmg_replay_nak_queue`` 10 s a corner 0.15 GB     2,782 cells
 Leaf models, ``lmg_red_lane``         9 s a corner  0.16 GB     7,424 cells
-Leaf models, ``lmg_tx_pack``          260 s (WC)    1.44 GB     302,357 cells and 2,496 input bits, 217 s in the model writer
+Leaf models, ``lmg_tx_pack``          260 s (WC)    1.44 GB     302,357 cells and 2,495 input bits, 217 s in the model writer
 Models timing, ``lmg_replay``         15 s          0.32 GB     One leaf instance
 Models timing, ``lmg_red_alu``        43 s          0.54 GB     96 leaf instances
 Flat join, ``lmg_replay``             59 s          0.39 GB     Whole make target, with synthesis
@@ -298,6 +298,33 @@ The model writer runs one arrival search per input bit and visits every end poin
 each time, so its time grows with input bits times the size of the leaf. The times are the
 wall clock of one ``sta`` run at three threads, which ends its log
 (``build/syn/logs/asap7/MODULE/VARIANT/leaf_timing_CORNER.log``).
+
+The leaves of the tile that were synthesized when this was written went through the leaf
+step (the rule ``build/syn/leaves/LEAF.models``) with the figures below, at WC. The BC run of
+each leaf took about the same time and memory. Model is the time of the model writer, run the
+whole ``sta`` run, and inside the worst setup slack in picoseconds inside the leaf. Every leaf
+meets setup and hold inside at both corners.
+
+===================== ======= ========== ========= ======= ========= ========= =========
+Leaf                  Cells   Input bits Model (s) Run (s) Peak (GB) Inside WC Inside BC
+===================== ======= ========== ========= ======= ========= ========= =========
+``lmg_tx_pack``       302,357 2,495      217       260     1.44      679.6     1,423.1
+``lmg_red_regs``      139,792 4,158      80        112     0.97      1,258.1   1,696.1
+``lmg_phy_adapt``     60,792  2,064      5         14      0.37      1,126.1   1,626.5
+``lmg_fec`` (decoder) 45,844  1,028      116       121     0.32      1,287.2   1,709.6
+``lmg_crc`` (checker) 40,223  1,028      38        45      0.30      1,485.7   1,803.3
+``lmg_crc``           31,288  1,028      36        43      0.26      1,462.6   1,793.8
+``lmg_replay``        15,059  2,123      13        18      0.24      598.2     1,337.7
+``lmg_fec``           10,559  1,028      4         7       0.18      1,612.0   1,863.6
+``lmg_red_lane``      7,424   71         3         9       0.16      608.0     1,390.6
+``lmg_lsm``           1,292   191        1         4       0.14      1,229.8   1,678.7
+===================== ======= ========== ========= ======= ========= ========= =========
+
+``lmg_rx_order``, ``lmg_red_ctx_table``, ``lmg_red_gate``, ``lmg_red_stage_ram``,
+``lmg_red_out``, ``lmg_regs`` and ``lmg_apb_bridge`` had not finished synthesis, so the glue of
+the tile has not been built and ``make synth`` has not produced a tile figure. The step that
+times the tile fails and names every leaf whose netlist, model or figures are missing, and
+``syn/check_timing.py`` then fails on the missing report.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
