@@ -20,9 +20,9 @@ Command                         Result
 ``make synth``                  Synthesis of the full default build (``lmg_tile``),
                                 bottom-up, and its timing at both corners with leaf models
 ``make synth-UNIT``             The same for one unit, for example ``make synth-lmg_fec``
-``make synth-models-DESIGN``     A design with a leaf list (``lmg_tile``, ``lmg_replay`` or
+``make synth-models-DESIGN``    A design with a leaf list (``lmg_tile``, ``lmg_replay`` or
                                 ``lmg_red_alu``) bottom-up, timed with leaf models
-``make synth-bottom-up-DESIGN``  The same, timed flat after joining the netlists
+``make synth-bottom-up-DESIGN`` The same, timed flat after joining the netlists
 ``make synth-units``            Every unit of ``SYN_UNITS``, one after another
 ``make synth-parts``            Every part of ``SYN_PARTS`` (one reduction lane, one AES
                                 pipeline, one GHASH block), for units too large to run whole
