@@ -224,8 +224,8 @@ Line                Content
 ``leaf:``           Instances and inside slacks of one leaf at one corner
 ``worst:``          Whether the worst setup or hold slack of a corner is at the boundaries or
                     inside a leaf, and which
-``slow inputs:``    Count of leaf input pins whose slew in the design is more than 10 ps above
-                    that of the leaf run, followed by the ten worst (``slow input:``)
+``slow inputs:``    Count of leaf input pins whose slew at WC in the design is more than 10 ps
+                    above that of the leaf run, followed by the ten worst (``slow input:``)
 =================== ===========================================================================
 
 Cells, area and macros of a unit are counted from the glue netlist and from each leaf
