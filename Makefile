@@ -232,18 +232,47 @@ $(SYN_LEAF_DIR)/$(call leaf_name,$(1)).models: $(SYN_LEAF_DIR)/$(call leaf_name,
 endef
 $(foreach l,$(sort $(foreach d,$(SYN_BOTTOM_UP),$(SYN_LEAVES_$(d)))),$(eval $(call leaf_model_rule,$(l))))
 
-# Glue timed with the leaf models, and the inside of every leaf from its own run
+# Second model of a leaf with slow inputs in a design, at the input slews of that design
+SYN_SLEW_DIR = $(abspath $(BUILD))/syn/slews
+define slew_model_rule
+$(SYN_SLEW_DIR)/$(1)/$(call leaf_name,$(2)).models: $(SYN_SLEW_DIR)/$(1)/$(call leaf_name,$(2)).slews \
+    $(SYN_LEAF_DIR)/$(call leaf_name,$(2)).v syn/leaf_model.tcl syn/constraints.sdc
+	@echo "synth: timing models of leaf $(2) at the input slews of $(1)"
+	rm -f $$@ $(foreach c,$(SYN_CORNERS),$(SYN_SLEW_DIR)/$(1)/$(call leaf_name,$(2)).$(c).*)
+	$(foreach c,$(SYN_CORNERS),$(ORFS) DESIGN_NAME=$(call leaf_module,$(2)) \
+	  FLOW_VARIANT=$(call leaf_variant,$(2)) OPENROAD_CMD="$(SYN_STA)" \
+	  RUN_SCRIPT=$(CURDIR)/syn/leaf_model.tcl RUN_LOG_NAME_STEM=leaf_model_$(1)_$(c) \
+	  LMG_LEAF=$(call leaf_name,$(2)) LMG_LEAF_DIR=$(SYN_LEAF_DIR) \
+	  LMG_SLEW_DIR=$(SYN_SLEW_DIR)/$(1) LMG_CORNER=$(c) run &&) true
+	cd $(SYN_SLEW_DIR)/$(1) && ls $(foreach c,$(SYN_CORNERS),$(call leaf_name,$(2)).$(c).lib \
+	  $(call leaf_name,$(2)).$(c).slew) > $$@ \
+	  || { rm -f $$@; echo "synth: leaf $(2) has no timing models at the slews of $(1)"; exit 1; }
+endef
+$(foreach d,$(SYN_BOTTOM_UP),$(foreach l,$(SYN_LEAVES_$(d)),$(eval $(call slew_model_rule,$(d),$(l)))))
+
+# Glue timed with the leaf models, and the inside of every leaf from its own run. The first
+# pass finds the leaf inputs that switch more slowly in the design than in the model run of
+# their leaf, those leaves get a second model at the slews of the design, and the second pass
+# gives the figures.
 define models_rule
 .PHONY: synth-models-$(1)
 synth-models-$(1):
 	@$(MAKE) --no-print-directory -j$(SYN_LEAF_JOBS) $(SYN_GLUE_DIR)/$(1).v \
 	  $(patsubst %.v,%.models,$(call leaf_netlists,$(1)))
-	@echo "synth: timing $(1) with leaf models"
+	@echo "synth: timing $(1) with leaf models, first pass"
+	rm -f $(SYN_SLEW_DIR)/$(1)/slow_leaves
+	$(ORFS) DESIGN_NAME=$(1) FLOW_VARIANT=models_first OPENROAD_CMD="$(SYN_STA)" \
+	  RUN_SCRIPT=$(CURDIR)/syn/timing_models.tcl RUN_LOG_NAME_STEM=timing_models \
+	  LMG_GLUE=$(SYN_GLUE_DIR)/$(1).v LMG_LEAF_DIR=$(SYN_LEAF_DIR) LMG_SLEW_DIR=$(SYN_SLEW_DIR)/$(1) \
+	  LMG_LEAVES='$(call leaf_table,$(1))' LMG_PASS=1 run
+	@$(MAKE) --no-print-directory -j$(SYN_LEAF_JOBS) FORCE \
+	  $$$$(sed 's|.*|$(SYN_SLEW_DIR)/$(1)/&.models|' $(SYN_SLEW_DIR)/$(1)/slow_leaves)
+	@echo "synth: timing $(1) with leaf models, second pass"
 	rm -f $(BUILD)/syn/reports/asap7/$(1)/models/synth_timing.rpt
 	$(ORFS) DESIGN_NAME=$(1) FLOW_VARIANT=models OPENROAD_CMD="$(SYN_STA)" \
 	  RUN_SCRIPT=$(CURDIR)/syn/timing_models.tcl RUN_LOG_NAME_STEM=timing_models \
-	  LMG_GLUE=$(SYN_GLUE_DIR)/$(1).v LMG_LEAF_DIR=$(SYN_LEAF_DIR) \
-	  LMG_LEAVES='$(call leaf_table,$(1))' run
+	  LMG_GLUE=$(SYN_GLUE_DIR)/$(1).v LMG_LEAF_DIR=$(SYN_LEAF_DIR) LMG_SLEW_DIR=$(SYN_SLEW_DIR)/$(1) \
+	  LMG_LEAVES='$(call leaf_table,$(1))' LMG_PASS=2 run
 	python3 syn/check_timing.py $(1) $(BUILD)/syn/reports/asap7/$(1)/models/synth_timing.rpt
 endef
 $(foreach d,$(SYN_BOTTOM_UP),$(eval $(call models_rule,$(d))))

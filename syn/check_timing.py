@@ -50,8 +50,10 @@ def main():
                     fail(f"no single source of the worst {check} slack at {corner}")
                 print(f"check_timing: {corner} worst {check} {found[0].split(' ', 3)[3]}")
         for line in lines:
-            if line.startswith(("boundary: ", "leaf: ", "slow input")):
+            if line.startswith(("boundary: ", "leaf: ", "design slews: ", "slow input")):
                 print(f"check_timing: {line}")
+        if not any(line.startswith("design slews: ") for line in lines):
+            fail("no list of leaves modelled at the input slews of the design")
         if not any(line.startswith("slow inputs: ") for line in lines):
             fail("no count of leaf inputs slower than in their model")
 

@@ -5,24 +5,48 @@ source [file join [file dirname [info script]] units.tcl]
 set design $::env(DESIGN_NAME)
 set corners $::env(CORNERS)
 set leaf_dir $::env(LMG_LEAF_DIR)
+set slew_dir $::env(LMG_SLEW_DIR)
+set pass $::env(LMG_PASS)
 set report $::env(REPORTS_DIR)/synth_timing.rpt
-puts "timing models: $design from $::env(LMG_GLUE)"
+puts "timing models: $design pass $pass from $::env(LMG_GLUE)"
+
+# In the second pass, take the models of the leaves with slow inputs from their run at the
+# slews of the design
+set redone {}
+if {$pass == 2} {
+  set data [open $slew_dir/slow_leaves]
+  set redone [split [string trim [read $data]] \n]
+  close $data
+}
+proc model_dir {leaf} {
+  return [expr {[lsearch -exact $::redone $leaf] >= 0 ? $::slew_dir : $::leaf_dir}]
+}
 
 # Check that every leaf has its netlist, models and figures
 set leaves {}
 set missing {}
 foreach {name module params} $::env(LMG_LEAVES) {
-  set files [list $name.v]
+  set files [list $leaf_dir/$name.v]
   foreach corner $corners {
-    lappend files $name.$corner.lib $name.$corner.timing $name.$corner.paths
+    lappend files $leaf_dir/$name.$corner.timing $leaf_dir/$name.$corner.paths
+    lappend files [model_dir $name]/$name.$corner.lib
+    if {[lsearch -exact $redone $name] >= 0} {
+      lappend files $slew_dir/$name.$corner.slew
+    }
   }
   foreach file $files {
-    if {![file exists $leaf_dir/$file]} {
-      puts "timing models: leaf $name has no $leaf_dir/$file"
+    if {![file exists $file]} {
+      puts "timing models: leaf $name has no $file"
       lappend missing $name
     }
   }
   lappend leaves $name
+}
+foreach name $redone {
+  if {[lsearch -exact $leaves $name] < 0} {
+    puts "timing models: FAILED: $name in $slew_dir/slow_leaves is no leaf of $design"
+    exit 1
+  }
 }
 if {[llength $missing] > 0} {
   puts "timing models: FAILED: missing leaves [lsort -unique $missing]"
@@ -40,7 +64,7 @@ foreach corner $corners {
     read_liberty -corner $corner $lib
   }
   foreach leaf $leaves {
-    read_liberty -corner $corner $leaf_dir/$leaf.$corner.lib
+    read_liberty -corner $corner [model_dir $leaf]/$leaf.$corner.lib
   }
 }
 read_verilog $::env(LMG_GLUE)
@@ -63,15 +87,20 @@ foreach leaf $leaves {
     while {[gets $data line] >= 0} {
       if {[lindex $line 0] eq "corner"} {
         set internal($leaf,$corner) [lrange $line 2 5]
-      } elseif {$corner ne [lindex $corners 0]} {
-        continue
       } elseif {[lindex $line 0] eq "slew"} {
-        set model_slew($leaf,[lindex $line 1]) [lindex $line 2]
-      } else {
+        set model_slew($leaf,$corner,[lindex $line 1]) [lindex $line 2]
+      } elseif {$corner eq [lindex $corners 0]} {
         lappend scopes($leaf) [lrange $line 1 end]
       }
     }
     close $data
+    if {[lsearch -exact $redone $leaf] >= 0} {
+      set data [open $slew_dir/$leaf.$corner.slew]
+      while {[gets $data line] >= 0} {
+        set model_slew($leaf,$corner,[lindex $line 1]) [lindex $line 2]
+      }
+      close $data
+    }
   }
   set data [open $leaf_dir/$leaf.[lindex $corners 0].paths]
   set scope_text {}
@@ -130,6 +159,97 @@ foreach corner $corners {
   report_checks -scenes $corner -path_delay min -fields {fanout cap slew} -digits 1 >> $report
 }
 
+# Take the slew of every leaf input pin at each corner, worst over the instances of its leaf.
+# The margins of a model hold for the slews of its own run only, so the slack through an
+# input that switches more slowly in the design is optimistic.
+set leaf_cells [concat {*}[lmap leaf $leaves {set instances($leaf)}]]
+set slow_inputs {}
+set slow_leaves {}
+foreach cell $leaf_cells {
+  set leaf [get_property $cell ref_name]
+  foreach pin [get_pins -quiet -filter "direction == input" -of_objects $cell] {
+    set name [get_full_name $pin]
+    set port [string range $name [string last / $name]+1 end]
+    set vertex [lindex [$pin vertices] 0]
+    foreach corner $corners {
+      if {![info exists model_slew($leaf,$corner,$port)]} {
+        continue
+      }
+      set scene [sta::find_scenes_matching $corner]
+      set values {}
+      foreach {edge limit} {rise max fall max rise min fall min} {
+        set value [$vertex slew_scenes_string $edge $scene $limit 0 3]
+        if {![string is double -strict $value]} {
+          puts "timing models: FAILED: no $edge $limit slew of $name at $corner"
+          exit 1
+        }
+        lappend values $value
+      }
+      if {[info exists design_slew($leaf,$corner,$port)]} {
+        lassign $design_slew($leaf,$corner,$port) rise_max fall_max rise_min fall_min
+        set values [list [expr {max($rise_max, [lindex $values 0])}] \
+          [expr {max($fall_max, [lindex $values 1])}] \
+          [expr {min($rise_min, [lindex $values 2])}] [expr {min($fall_min, [lindex $values 3])}]]
+      }
+      set design_slew($leaf,$corner,$port) $values
+      set slew [expr {max([lindex $values 0], [lindex $values 1])}]
+      set model $model_slew($leaf,$corner,$port)
+      if {$slew > $model + 10.0} {
+        if {$corner eq [lindex $corners 0]} {
+          lappend slow_inputs [list [expr {$slew - $model}] $name $slew $model]
+        }
+        if {[lsearch -exact $slow_leaves $leaf] < 0} {
+          lappend slow_leaves $leaf
+        }
+      }
+    }
+  }
+}
+
+proc file_text {path} {
+  set data [open $path]
+  set text [read $data]
+  close $data
+  return $text
+}
+
+# After the first pass, write the design slews of each leaf with slow inputs for its second
+# model run, and stop. A slew file is replaced only when it changed, so that the model of its
+# leaf runs again only then.
+if {$pass == 1} {
+  file mkdir $slew_dir
+  foreach leaf $slow_leaves {
+    set data [open $slew_dir/$leaf.slews.new w]
+    foreach corner $corners {
+      foreach key [lsort [array names design_slew "$leaf,$corner,*"]] {
+        puts $data [list $corner [lindex [split $key ,] 2] {*}$design_slew($key)]
+      }
+    }
+    close $data
+    set file $slew_dir/$leaf.slews
+    if {[file exists $file] && [file_text $file] eq [file_text $file.new]} {
+      file delete $file.new
+    } else {
+      file rename -force $file.new $file
+    }
+  }
+  set data [open $slew_dir/slow_leaves w]
+  puts -nonewline $data [join [lmap leaf $slow_leaves {string cat $leaf \n}] ""]
+  close $data
+  puts "timing models: first pass, [llength $slow_leaves] leaves with slow inputs: $slow_leaves"
+  exit 0
+}
+
+set out [open $report a]
+puts $out "\n== Leaf inputs slower than in their model at [lindex $corners 0]"
+puts $out "design slews: [llength $redone] leaves [lsort $redone]"
+puts $out "slow inputs: [llength $slow_inputs]"
+foreach input [lrange [lsort -real -decreasing -index 0 $slow_inputs] 0 9] {
+  lassign $input over name slew model
+  puts $out [format "slow input: %s slew %.1f ps, %.1f ps in the model" $name $slew $model]
+}
+close $out
+
 set units [design_units $design models]
 lappend units "$design (other)" ""
 
@@ -155,7 +275,6 @@ foreach {unit prefix} $units {
 }
 
 # Count the glue cells
-set leaf_cells [concat {*}[lmap leaf $leaves {set instances($leaf)}]]
 foreach cell [get_cells *] {
   set ref [get_property $cell ref_name]
   if {[lsearch -exact $leaves $ref] >= 0} {
@@ -207,34 +326,6 @@ foreach cell $leaf_cells {
     {*}[get_pins -quiet -filter "direction == input" -of_objects $cell]
 }
 dict lappend endpoints "$design (other)" {*}[all_outputs]
-
-# Find the leaf inputs that switch slower than in the run of their model. The margins of a
-# model hold for the slew of its own run only, so the slack through such an input is
-# optimistic.
-set slow_inputs {}
-foreach cell $leaf_cells {
-  set leaf [get_property $cell ref_name]
-  foreach pin [get_pins -quiet -filter "direction == input" -of_objects $cell] {
-    set name [get_full_name $pin]
-    set port [string range $name [string last / $name]+1 end]
-    if {![info exists model_slew($leaf,$port)]} {
-      continue
-    }
-    set slew [expr {max([get_property $pin slew_max_rise], [get_property $pin slew_max_fall])}]
-    if {$slew > $model_slew($leaf,$port) + 10.0} {
-      lappend slow_inputs [list [expr {$slew - $model_slew($leaf,$port)}] $name $slew \
-        $model_slew($leaf,$port)]
-    }
-  }
-}
-set out [open $report a]
-puts $out "\n== Leaf inputs slower than in their model at $corner"
-puts $out "slow inputs: [llength $slow_inputs]"
-foreach input [lrange [lsort -real -decreasing -index 0 $slow_inputs] 0 9] {
-  lassign $input over name slew model
-  puts $out [format "slow input: %s slew %.1f ps, %.1f ps in the model" $name $slew $model]
-}
-close $out
 
 # Worst setup path of each unit at the slow corner, at the boundary or inside a leaf
 set out [open $report a]
