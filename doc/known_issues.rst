@@ -61,11 +61,10 @@ Weaknesses found by reasoning or probes
 ---------------------------------------
 
 * Timing with leaf models (``make synth-models-DESIGN`` and ``make synth``) takes the setup
-  and hold margins of a leaf input at the slew of the leaf's own run. Where the design drives
-  a leaf input with a slower edge, the slack is optimistic. ``lmg_red_alu`` shows -184.3 ps
-  with models against -383.5 ps flat (``make synth-bottom-up-lmg_red_alu``), because one input
-  bit reaches 257 lane pins unbuffered with a 1,095 ps slew. The report lists such inputs, but
-  the figure is not corrected for them.
+  and hold margins of a leaf with slow inputs at the worst input slew over its instances, so
+  the other instances are timed pessimistically. A leaf without slow inputs keeps margins that
+  count its input driver a second time (about 6 ps). On ``lmg_replay`` and ``lmg_red_alu``
+  the worst setup slack at WC equals that of the flat join, and at BC it is within 1.5 ps.
 
 * The rank gate is proved at 1 and 32 contexts. At the shipped 256 contexts the proof did not
   finish in 5 minutes, so that size is checked only by the SVA in simulation.

@@ -211,7 +211,17 @@ scope of the flat netlist, and the slew of every input bit in the leaf run.
 
 ``syn/timing_models.tcl`` then reads the glue netlist with the leaf models as library cells at
 both corners and the same ``syn/constraints.sdc``. It times the glue and every path that
-crosses a leaf boundary. The figure of the design at a corner is the worse of that and the
+crosses a leaf boundary.
+
+The setup and hold margins of a model are single numbers, valid for the input slews of the
+run that wrote it. The timing therefore runs in two passes. The first pass takes the slew of
+every leaf input pin in the design at each corner, worst over the instances of the leaf, and
+marks a leaf whose input switches more than 10 ps slower than in its own run. For each marked
+leaf it writes these slews to ``build/syn/slews/DESIGN/LEAF.slews``. ``syn/leaf_model.tcl``
+then writes a second model of that leaf at both corners, with each input given its design slew
+(``set_input_transition``) in place of the input driver of the constraints. The second pass
+times the glue again with those models, and its report gives the figures of the design. A slew
+file is rewritten only when it changes, so a repeated run does not model the leaves again. The figure of the design at a corner is the worse of that and the
 inside of every leaf. The total negative slack adds each leaf's inside figure once per
 instance. The report has the usual corner lines, unit table, macro section and worst path of
 each unit, so ``syn/check_timing.py`` reads it as any other. It also has these lines, which
@@ -224,8 +234,9 @@ Line                Content
 ``leaf:``           Instances and inside slacks of one leaf at one corner
 ``worst:``          Whether the worst setup or hold slack of a corner is at the boundaries or
                     inside a leaf, and which
+``design slews:``   Leaves whose models were written at the input slews of the design
 ``slow inputs:``    Count of leaf input pins whose slew at WC in the design is more than 10 ps
-                    above that of the leaf run, followed by the ten worst (``slow input:``)
+                    above that of the model run, followed by the ten worst (``slow input:``)
 =================== ===========================================================================
 
 Cells, area and macros of a unit are counted from the glue netlist and from each leaf
@@ -238,14 +249,12 @@ The method assumes the following, and leaves these effects out:
 
 * There is no optimization across a leaf boundary, as in the flat join of the bottom-up run.
 * Clocks are ideal in both steps, as in every synthesis report.
-* A setup or hold margin of a model is one number, taken at the slew that the leaf's own run
-  gives its input (``BUFx2_ASAP7_75t_R`` driving the input pins of the leaf). A slower input
-  edge in the design makes the first gates inside the leaf slower, and the model does not see
-  it. The slack of a path through such an input is optimistic, and the report lists these
-  inputs under "Leaf inputs slower than in their model".
-* The margins and input-to-output delays of a model include the delay of that input driver,
-  which the glue adds again with its own driver, so a path into a leaf is pessimistic by a few
-  picoseconds.
+* A second model is taken at the worst slew of each input over the instances of its leaf, so
+  the other instances are timed slightly pessimistically.
+* A leaf without slow inputs keeps its first model, whose margins are taken with
+  ``BUFx2_ASAP7_75t_R`` driving its inputs. Its margins and input-to-output delays include
+  the delay of that driver, which the glue adds again, so a path into such a leaf is
+  pessimistic by a few picoseconds.
 * Output delays of a model follow the load in the design, through the table of the cell that
   drives the leaf output.
 * Reset pins are not timed, as in the flat runs.
@@ -264,26 +273,24 @@ Run                         Setup WC   TNS WC     Setup BC   Worst path at WC
 =========================== ========== ========== ========== =========================================
 ``lmg_replay`` flat join    -348.6     -30,687.3  585.0      ``rx_ctl[20]`` to ``entry_q[0]`` of the
                                                              NAK queue
-``lmg_replay`` models       -354.5     -3,668.8   579.4      ``rx_ctl[20]`` to the NAK queue input
+``lmg_replay`` models       -348.6     -3,616.1   583.5      ``rx_ctl[20]`` to the NAK queue input
                                                              ``op_seq[0]``
 ``lmg_red_alu`` flat join   -383.5     -143,555.2 612.4      ``alu_req[4135]`` to ``u_word.high_q1``
                                                              of lane 0
-``lmg_red_alu`` models      -184.3     -9,712.4   662.7      ``alu_req[4135]`` to the lane input
+``lmg_red_alu`` models      -383.5     -27,752.7  611.4      ``alu_req[4135]`` to the lane input
                                                              ``fmt[1]``
 =========================== ========== ========== ========== =========================================
 
-For ``lmg_replay`` the worst path is the same, and the models are 5.9 ps (WC) and 5.6 ps (BC)
-pessimistic, which is the input driver delay counted twice. The total negative slack is not
-comparable, because a model input stands for every register it reaches and counts once. Hold
-slack is the same both ways in both designs (70.3 ps at WC and 27.2 ps at BC for
-``lmg_replay``, 67.2 ps and 26.9 ps for ``lmg_red_alu``).
+The worst setup slack at WC is the same both ways, and at BC the models are within 1.5 ps.
+Hold slack is also the same (70.3 ps at WC and 27.2 ps at BC for ``lmg_replay``, 67.2 ps and
+26.9 ps for ``lmg_red_alu``). The total negative slack is not comparable, because a model input
+stands for every register it reaches and counts once.
 
-For ``lmg_red_alu`` the models are 199 ps optimistic at WC. The path is the same, but the
-input bit drives 257 pins of the lanes without a buffer, and its edge reaches the lanes with a
-slew of 1,095 ps, against 39.6 ps in the lane run. The first gate inside the lane then takes
-206 ps instead of a few tens. The report lists 2,470 such inputs, with this one first. The
-figure of a design with slow leaf inputs is therefore a lower bound on the violation, not the
-violation, until those nets are buffered (which the flow does at placement).
+The first pass alone gave -354.5 ps for ``lmg_replay``, 5.9 ps pessimistic from the input
+driver counted twice, and -184.3 ps for ``lmg_red_alu``, 199 ps optimistic. In ``lmg_red_alu``
+one input bit drives 257 lane pins without a buffer, and its edge reaches the lanes with a slew
+of 1,095 ps, against 39.6 ps in the lane run. The first gate inside the lane then takes 206 ps
+instead of a few tens. The second model of the lane, at that slew, carries it.
 
 ===================================== ============= =========== =============================================================
 Step (design)                         Elapsed       Peak memory Notes
@@ -291,8 +298,9 @@ Step (design)                         Elapsed       Peak memory Notes
 Leaf models, ``lmg_replay_nak_queue`` 10 s a corner 0.15 GB     2,782 cells
 Leaf models, ``lmg_red_lane``         9 s a corner  0.16 GB     7,424 cells
 Leaf models, ``lmg_tx_pack``          260 s (WC)    1.44 GB     302,357 cells and 2,495 input bits, 217 s in the model writer
-Models timing, ``lmg_replay``         15 s          0.32 GB     One leaf instance
-Models timing, ``lmg_red_alu``        43 s          0.54 GB     96 leaf instances
+Second leaf models, either design     6 s a corner  0.16 GB     ``lmg_replay_nak_queue`` or ``lmg_red_lane``
+Models timing, ``lmg_replay``         7 s a pass    0.32 GB     One leaf instance
+Models timing, ``lmg_red_alu``        22 s a pass   0.54 GB     96 leaf instances
 Flat join, ``lmg_replay``             59 s          0.39 GB     Whole make target, with synthesis
 Flat join, ``lmg_red_alu``            202 s         3.85 GB     Whole make target, with synthesis
 ===================================== ============= =========== =============================================================
