@@ -325,17 +325,23 @@ Leaf                  Cells   Input bits Model (s) Run (s) Peak (GB) Inside WC I
 ``lmg_fec`` (decoder) 45,844  1,028      116       121     0.32      1,287.2   1,709.6
 ``lmg_crc`` (checker) 40,223  1,028      38        45      0.30      1,485.7   1,803.3
 ``lmg_crc``           31,288  1,028      36        43      0.26      1,462.6   1,793.8
+``lmg_regs``          21,497  482        3         6       0.24      1,388.2   1,761.3
+``lmg_red_out``       17,617  5,452      33        36      0.23      1,208.5   1,666.6
 ``lmg_replay``        15,059  2,123      13        18      0.24      598.2     1,337.7
+``lmg_red_stage_ram`` 13,363  1,093      7         10      0.21      1,405.6   1,742.2
 ``lmg_fec``           10,559  1,028      4         7       0.18      1,612.0   1,863.6
 ``lmg_red_lane``      7,424   71         3         9       0.16      608.0     1,390.6
 ``lmg_lsm``           1,292   191        1         4       0.14      1,229.8   1,678.7
+``lmg_apb_bridge``    565     94         0         2       0.14      1,775.7   1,936.7
 ===================== ======= ========== ========= ======= ========= ========= =========
 
-``lmg_rx_order``, ``lmg_red_ctx_table``, ``lmg_red_gate``, ``lmg_red_stage_ram``,
-``lmg_red_out``, ``lmg_regs`` and ``lmg_apb_bridge`` had not finished synthesis, so the glue of
-the tile has not been built and ``make synth`` has not produced a tile figure. The step that
-times the tile fails and names every leaf whose netlist, model or figures are missing, and
-``syn/check_timing.py`` then fails on the missing report.
+Every leaf of the tile has now been synthesized. The leaf step of ``lmg_rx_order`` (852,310
+cells, 4,060 input bits), ``lmg_red_gate`` (106,181 cells, 28,825 input bits) and
+``lmg_red_ctx_table`` (470,853 cells, 12,427 input bits) had not finished when this was
+written. At the rate of ``lmg_tx_pack`` each takes between 15 and 30 minutes a corner in the
+model writer. The glue of the tile was still in technology mapping, so ``make synth`` has not
+produced a tile figure. The step that times the tile fails and names every leaf whose netlist,
+model or figures are missing, and ``syn/check_timing.py`` then fails on the missing report.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
