@@ -114,7 +114,9 @@ Leaf timing and models                ``leaves/LEAF.CORNER.lib``, ``.timing`` an
                                       for WC and BC, listed in ``leaves/LEAF.models``
 Glue                                  ``glue/DESIGN.v``
 Join and timing (flat)                ``reports/asap7/DESIGN/bottom_up/synth_timing.rpt``
-Timing with leaf models               ``reports/asap7/DESIGN/models/synth_timing.rpt``
+Second leaf models at design slews   ``slews/DESIGN/LEAF.slews`` and ``LEAF.CORNER.lib``
+Timing with leaf models               ``reports/asap7/DESIGN/models/synth_timing.rpt`` (first
+                                      pass in ``models_first``)
 ===================================== =========================================================
 
 The leaves of a design are listed in ``SYN_LEAVES_DESIGN`` in the ``Makefile``. A leaf with
@@ -211,17 +213,7 @@ scope of the flat netlist, and the slew of every input bit in the leaf run.
 
 ``syn/timing_models.tcl`` then reads the glue netlist with the leaf models as library cells at
 both corners and the same ``syn/constraints.sdc``. It times the glue and every path that
-crosses a leaf boundary.
-
-The setup and hold margins of a model are single numbers, valid for the input slews of the
-run that wrote it. The timing therefore runs in two passes. The first pass takes the slew of
-every leaf input pin in the design at each corner, worst over the instances of the leaf, and
-marks a leaf whose input switches more than 10 ps slower than in its own run. For each marked
-leaf it writes these slews to ``build/syn/slews/DESIGN/LEAF.slews``. ``syn/leaf_model.tcl``
-then writes a second model of that leaf at both corners, with each input given its design slew
-(``set_input_transition``) in place of the input driver of the constraints. The second pass
-times the glue again with those models, and its report gives the figures of the design. A slew
-file is rewritten only when it changes, so a repeated run does not model the leaves again. The figure of the design at a corner is the worse of that and the
+crosses a leaf boundary. The figure of the design at a corner is the worse of that and the
 inside of every leaf. The total negative slack adds each leaf's inside figure once per
 instance. The report has the usual corner lines, unit table, macro section and worst path of
 each unit, so ``syn/check_timing.py`` reads it as any other. It also has these lines, which
@@ -238,6 +230,16 @@ Line                Content
 ``slow inputs:``    Count of leaf input pins whose slew at WC in the design is more than 10 ps
                     above that of the model run, followed by the ten worst (``slow input:``)
 =================== ===========================================================================
+
+The setup and hold margins of a model are single numbers, valid for the input slews of the
+run that wrote it. The timing therefore runs in two passes. The first pass takes the slew of
+every leaf input pin in the design at each corner, worst over the instances of the leaf, and
+marks a leaf whose input switches more than 10 ps slower than in its own run. For each marked
+leaf it writes these slews to ``build/syn/slews/DESIGN/LEAF.slews``. ``syn/leaf_model.tcl``
+then writes a second model of that leaf at both corners, with each input given its design slew
+(``set_input_transition``) in place of the input driver of the constraints. The second pass
+times the glue again with those models, and its report gives the figures of the design. A slew
+file is rewritten only when it changes, so a repeated run does not model the leaves again.
 
 Cells, area and macros of a unit are counted from the glue netlist and from each leaf
 netlist, once per instance, so they equal those of the flat join. A unit that holds part of a
