@@ -321,6 +321,7 @@ meets setup and hold inside at both corners.
 ===================== ======= ========== ========= ======= ========= ========= =========
 Leaf                  Cells   Input bits Model (s) Run (s) Peak (GB) Inside WC Inside BC
 ===================== ======= ========== ========= ======= ========= ========= =========
+``lmg_rx_order``      852,310 4,060      61        118     3.33      300.8     1,192.1
 ``lmg_tx_pack``       302,357 2,495      217       260     1.44      679.6     1,423.1
 ``lmg_red_regs``      139,792 4,158      80        112     0.97      1,258.1   1,696.1
 ``lmg_phy_adapt``     60,792  2,064      5         14      0.37      1,126.1   1,626.5
@@ -337,13 +338,11 @@ Leaf                  Cells   Input bits Model (s) Run (s) Peak (GB) Inside WC I
 ``lmg_apb_bridge``    565     94         0         2       0.14      1,775.7   1,936.7
 ===================== ======= ========== ========= ======= ========= ========= =========
 
-Every leaf of the tile has now been synthesized. The leaf step of ``lmg_rx_order`` (852,310
-cells, 4,060 input bits), ``lmg_red_gate`` (106,181 cells, 28,825 input bits) and
-``lmg_red_ctx_table`` (470,853 cells, 12,427 input bits) had not finished when this was
-written. At the rate of ``lmg_tx_pack`` each takes between 15 and 30 minutes a corner in the
-model writer. The glue of the tile was still in technology mapping, so ``make synth`` has not
-produced a tile figure. The step that times the tile fails and names every leaf whose netlist,
-model or figures are missing, and ``syn/check_timing.py`` then fails on the missing report.
+Every leaf of the tile has now been synthesized. The leaf steps of ``lmg_red_gate`` (106,181
+cells, 28,825 input bits) and ``lmg_red_ctx_table`` (470,853 cells, 12,427 input bits) had
+not finished when this was written, so ``make synth`` has not produced a tile figure. The
+step that times the tile fails and names every leaf whose netlist, model or figures are
+missing, and ``syn/check_timing.py`` then fails on the missing report.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
