@@ -322,8 +322,10 @@ meets setup and hold inside at both corners.
 Leaf                  Cells   Input bits Model (s) Run (s) Peak (GB) Inside WC Inside BC
 ===================== ======= ========== ========= ======= ========= ========= =========
 ``lmg_rx_order``      852,310 4,060      61        118     3.33      300.8     1,192.1
+``lmg_red_ctx_table`` 470,853 12,427     559       640     2.58      1,205.2   1,673.8
 ``lmg_tx_pack``       302,357 2,495      217       260     1.44      679.6     1,423.1
 ``lmg_red_regs``      139,792 4,158      80        112     0.97      1,258.1   1,696.1
+``lmg_red_gate``      106,181 28,825     262       271     0.92      1,008.3   1,574.9
 ``lmg_phy_adapt``     60,792  2,064      5         14      0.37      1,126.1   1,626.5
 ``lmg_fec`` (decoder) 45,844  1,028      116       121     0.32      1,287.2   1,709.6
 ``lmg_crc`` (checker) 40,223  1,028      38        45      0.30      1,485.7   1,803.3
@@ -338,11 +340,12 @@ Leaf                  Cells   Input bits Model (s) Run (s) Peak (GB) Inside WC I
 ``lmg_apb_bridge``    565     94         0         2       0.14      1,775.7   1,936.7
 ===================== ======= ========== ========= ======= ========= ========= =========
 
-Every leaf of the tile has now been synthesized. The leaf steps of ``lmg_red_gate`` (106,181
-cells, 28,825 input bits) and ``lmg_red_ctx_table`` (470,853 cells, 12,427 input bits) had
-not finished when this was written, so ``make synth`` has not produced a tile figure. The
-step that times the tile fails and names every leaf whose netlist, model or figures are
-missing, and ``syn/check_timing.py`` then fails on the missing report.
+Every leaf of the tile has its netlist and first models, and the glue has been built (302,483
+cells). The first pass of ``make synth`` gave -405.7 ps setup (TNS -2,570.2 ps) and 64.7 ps
+hold at WC, and 712.0 ps setup and 6.3 ps hold at BC, in 79 s at 3.5 GB. Every one of the 17
+leaves has slow inputs, so every leaf gets a second model, and the second pass, which gives the
+tile figure, had not finished when this was written. The first pass figure is not the tile
+figure, because slow leaf inputs make it optimistic.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
