@@ -340,8 +340,7 @@ Leaf                  Cells   Input bits Model (s) Run (s) Peak (GB) Inside WC I
 ``lmg_apb_bridge``    565     94         0         2       0.14      1,775.7   1,936.7
 ===================== ======= ========== ========= ======= ========= ========= =========
 
-Every leaf of the tile has its netlist and first models, and the glue has been built (302,483
-cells). The first pass of ``make synth`` gave -405.7 ps setup (TNS -2,570.2 ps) and 64.7 ps
+Every leaf of the tile has its netlist and first models, and the glue has been built. The first pass of ``make synth`` gave -405.7 ps setup (TNS -2,570.2 ps) and 64.7 ps
 hold at WC, and 712.0 ps setup and 6.3 ps hold at BC, in 79 s at 3.5 GB. Every one of the 17
 leaves has slow inputs, so every leaf gets a second model, and the second pass, which gives the
 tile figure, had not finished when this was written. The first pass figure is not the tile
