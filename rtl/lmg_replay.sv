@@ -87,6 +87,7 @@ module lmg_replay
   logic candidate_valid;
   seq_t candidate_seq;
   logic candidate_gbn;
+  logic replay_read;
   logic replay_sel_d;
   logic replay_sel_q;
   seq_t replay_seq_q;
@@ -212,7 +213,11 @@ module lmg_replay
     end
   end
 
-  assign replay_sel_d = read_slot && data_ok && candidate_valid && !queue_clear;
+  // Read the candidate in every read cycle, and let a go-back-N start drop only the choice. The
+  // start decodes the peer header through the replay counts and the NAK queue, too late for the
+  // RAM enable. A read that is not sent is harmless, because only the next select cycle uses it.
+  assign replay_read  = read_slot && data_ok && candidate_valid;
+  assign replay_sel_d = replay_read && !queue_clear;
 
   // Send the chosen replay unless the ACK has passed it meanwhile
   assign replay_live  = (seq_t'(replay_seq_q - ack_point_q) < outstanding);
@@ -221,7 +226,7 @@ module lmg_replay
   assign new_go       = new_flit.valid && new_ready;
 
   // Replay RAM: writes in select cycles, reads in the cycle before
-  assign ram_read     = replay_sel_d;
+  assign ram_read     = replay_read;
   assign ram_write    = new_go;
   assign ram_addr     = ram_write ? index_t'(new_flit.seq) : index_t'(candidate_seq);
 
