@@ -125,7 +125,9 @@ Transmit selection
 
 In the read cycle the unit chooses the replay for the next slot: the next flit of a go-back-N
 pass, or else the oldest NAK queue entry not yet replayed. It reads that flit from the RAM, and
-the data arrives in the select cycle. In the select cycle the flit sent is:
+the data arrives in the select cycle. A go-back-N start in the read cycle drops the choice but
+not the read, because the start is decoded from the peer header too late for the RAM enable.
+The data of such a read is never sent. In the select cycle the flit sent is:
 
 1. the chosen replay, if one was chosen and the ACK point has not passed it meanwhile,
 2. else the new flit, if ``new_flit.valid``, no go-back-N pass is running and fewer than 256 flits
