@@ -167,7 +167,11 @@ module lmg_replay
   assign timer_op = timer_due_q && link.data_enable && !rx_nak && !ack_advance &&
                     !resend_at_ack && !gbn_active_q && (outstanding != '0);
   assign op_valid = (nak_op || timer_op) && !link.rewind && !link.reinit;
-  assign op_seq = nak_op ? rx_header.ack_seq : ack_point_q;
+
+  // Select the sequence by the ACK type alone, to keep the window compare off the NAK queue
+  // search. A NAK that is not taken also holds off the timer, so op_valid is low whenever the
+  // two selects differ.
+  assign op_seq = rx_nak ? rx_header.ack_seq : ack_point_q;
 
   assign op_exhausted = (replay_count_q[index_t'(op_seq)] >= count_t'(MaxReplays));
   assign op_insert = op_valid && !op_exhausted && !op_hit && !queue_full;
@@ -535,6 +539,12 @@ module lmg_replay
   assert property (@(posedge clk) disable iff (!rst_n)
                    (timer_expire || timer_op) |-> link.data_enable)
   else $error("lmg_replay: replay timer expiry or queue operation outside active");
+
+  // An operation acts on the NAK sequence when a NAK is taken, else on the ACK point
+  a_op_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   op_valid |-> op_seq == (nak_op ? rx_header.ack_seq : ack_point_q))
+  else $error("lmg_replay: queue operation on %0d, not on its own sequence", op_seq);
 
   // The NAK queue takes no insert while full
   a_queue_no_overflow :
