@@ -45,9 +45,10 @@ flow's own variables, for example::
 (``SYNTH_HIERARCHICAL``), so that the report can give the cells and area of each unit. Note
 that synthesis does not optimize across a kept module boundary, so the tile's slack after
 synthesis is pessimistic where a path crosses one. ``lmg_replay`` run alone shows the size of
-the effect: its worst setup slack at WC is -150.7 ps flat and -390.6 ps with
-``lmg_replay_nak_queue`` kept as a module, on the same RTL (``make synth-lmg_replay`` and ``make synth-lmg_replay
-SYNTH_HIERARCHICAL=1 FLOW_VARIANT=hier``). A run uses at most three threads (``NUM_CORES``).
+the effect: its worst setup slack at WC is 319.9 ps flat and 97.2 ps with
+``lmg_replay_nak_queue`` kept as a module, on the same RTL (``make synth-lmg_replay`` and ``make
+synth-lmg_replay SYNTH_HIERARCHICAL=1 FLOW_VARIANT=hier``). A run uses at most three threads
+(``NUM_CORES``).
 
 A run reads the RTL through the file list of the build that holds the unit (``lmg_sec`` and
 its submodules from ``rtl/lmg_sec.f``, every other unit from ``rtl/lmg_default.f``), so the
@@ -147,23 +148,43 @@ optimize across a leaf boundary and a constant on a leaf input (such as ``check_
 ``lmg_replay`` with ``lmg_replay_nak_queue`` as its leaf (``make synth-bottom-up-lmg_replay``)
 checks the method against the flat and hierarchical runs of the same RTL (``make
 synth-lmg_replay`` and ``make synth-lmg_replay SYNTH_HIERARCHICAL=1 FLOW_VARIANT=hier``). All
-three netlists hold the same 2,618 flip-flops. The bottom-up worst path at WC runs from the
-input ``rx_ctl`` through the glue into the NAK queue to its ``entry_q``, as in the hierarchical
-run, and its slack is close to that of the hierarchical run. The whole run took about one minute
-of processor time and peaked at 0.3 GB. Note that the flat and hierarchical figures here differ
-from those of an earlier run of the same commands (96.5 ps flat and -446.0 ps hierarchical),
-made before NAK headers were built by the rule of the protocol model.
+three netlists hold the same 2,618 flip-flops. In all three the worst path at WC runs from the
+input ``rx_ctl`` (the ACK type or sequence of the peer header) through the NAK queue search to
+its ``entry_q``, and the bottom-up slack is within 35 ps of that of the hierarchical run. An
+earlier bottom-up run took about one minute of processor time and peaked at 0.3 GB. The time and
+memory of the run below were not measured.
 
 =============================== ======= ========== ========== ========== ==========
 ``lmg_replay`` run              Cells   Area (um2) Setup WC   TNS WC     Setup BC
 =============================== ======= ========== ========== ========== ==========
-Flat                            15,092  24,626     -150.7     -1,205.6   678.1
-Hierarchical                    15,110  24,646     -390.6     -32,219.5  565.6
-Bottom-up                       14,074  24,595     -373.0     -33,828.4  576.0
+Flat                            13,972  24,555     319.9      0          698.8
+Hierarchical                    15,437  24,658     97.2       0          646.5
+Bottom-up                       17,138  24,794     63.1       0          650.9
 =============================== ======= ========== ========== ========== ==========
 
-Of the bottom-up cells, 2,782 are in the NAK queue and 11,292 (with the 8 macros) in the
+Of the bottom-up cells, 2,782 are in the NAK queue and 14,356 (with the 8 macros) in the
 glue.
+
+Before the replay timer gate (``link.data_enable`` on the timer operation) and the two changes
+below, the same three commands gave -150.7 ps flat (TNS -1,205.6 ps), -390.6 ps hierarchical
+and -373.0 ps bottom-up. The gate alone gave 77.7 ps flat on the same path, which shows how far
+the mapping of unchanged logic can move the figure. The flat run failed only at the enables
+(``ce_in``) of the eight replay RAM macros. That path ran from the ACK sequence of ``rx_ctl``
+through the window compare, the replay count of the NAK sequence and the NAK queue search to
+the go-back-N start, which gated the read of the chosen replay. The hierarchical and bottom-up
+runs failed at ``entry_q`` of the NAK queue, because the sequence of a queue operation was
+selected by whether the NAK lay in the window, and the queue search started only after that
+compare.
+
+* The RAM is read in every read cycle that has a candidate, and a go-back-N start in that cycle
+  drops only the choice. Its data is then never sent.
+* The sequence of a queue operation is selected by the ACK type of the header alone. A NAK that
+  is not taken also holds off the timer operation, so no operation acts on a sequence that the
+  old select would have changed.
+
+With the first change alone the flat run met by 234.8 ps and the bottom-up run still missed by
+383.5 ps. Neither change alters the cycle of any operation, so the NAK-to-replay latency stays
+at 19 cycles (``make test``, top test ``nak_latency``).
 
 ``lmg_red_alu``, which was stopped at 12.4 GB as one run, goes through bottom-up with
 ``lmg_red_lane`` as its only leaf (``make synth-bottom-up-lmg_red_alu``). The lane is
@@ -460,8 +481,8 @@ setup slack in picoseconds. No unit listed has negative total slack at WC except
 Unit (make target)              Cells   Macros Area (um2) Setup WC   TNS WC     Setup BC
 =============================== ======= ====== ========== ========== ========== ==========
 ``lmg_tx_pack``                 296,898 0      38,179     229.3      0          735.3
-``lmg_replay``                  15,092  8      24,626     -150.7     -1,205.6   678.1
-``lmg_replay`` (hierarchical)   15,110  8      24,646     -390.6     -32,219.5  565.6
+``lmg_replay``                  13,972  8      24,555     319.9      0          698.8
+``lmg_replay`` (hierarchical)   15,437  8      24,658     97.2       0          646.5
 ``lmg_fec`` (decoder)           45,844  0      7,083      655.0      0          1,071.2
 ``lmg_crc`` (checker)           40,223  0      6,189      798.6      0          1,136.4
 ``lmg_phy_adapt``               60,792  0      9,218      979.5      0          1,227.7
@@ -483,7 +504,7 @@ keeps ``lmg_replay_nak_queue`` as a module, as ``make synth`` does in the tile.
 Unit                            Worst setup path at WC
 =============================== ===============================================================
 ``lmg_tx_pack``                 Input ``ack_point`` to ``u_credit.start_ok_q``
-``lmg_replay``                  Input ``rx_ctl`` to ``ce_in`` of the replay RAM macros
+``lmg_replay``                  Input ``rx_ctl`` through the NAK queue to its ``entry_q``
 ``lmg_replay`` (hierarchical)   Input ``rx_ctl`` through the NAK queue to its ``entry_q``
 ``lmg_fec`` (decoder)           Input ``in_half`` through 18 cells to a register that synthesis
                                 left unnamed
