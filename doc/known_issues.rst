@@ -33,11 +33,13 @@ Features not built yet
   included, has been synthesized. Of the units,
   ``lmg_tx_pack``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker, ``lmg_phy_adapt`` and
   ``lmg_red_out`` meet setup at both corners after synthesis (``make synth-UNIT``), and so do
-  the parts ``lmg_red_lane``, ``lmg_sec_aes_pipe`` and ``lmg_sec_ghash``. ``lmg_replay``
-  met setup at WC by 96.5 ps when it was first run, but a rerun after NAK headers took the
-  protocol model's rule misses by 150.7 ps (TNS -1,205.6 ps, ``make synth-lmg_replay``). Its
-  failing paths have not been analysed or fixed, and the replay timer change made since has not
-  been synthesized. ``lmg_red_alu`` run bottom-up (``make synth-bottom-up-lmg_red_alu``) misses
+  the parts ``lmg_red_lane``, ``lmg_sec_aes_pipe`` and ``lmg_sec_ghash``. ``lmg_replay``,
+  with the replay timer gate, meets setup at WC by 319.9 ps flat (``make synth-lmg_replay``),
+  97.2 ps with the NAK queue kept as a module (``make synth-lmg_replay SYNTH_HIERARCHICAL=1
+  FLOW_VARIANT=hier``) and 63.1 ps bottom-up (``make synth-bottom-up-lmg_replay``), after its
+  RAM read and its queue operation select were restructured. The margin of the hierarchical
+  and bottom-up runs is small, on a path from ``rx_ctl`` through the NAK queue search to
+  ``entry_q``. ``lmg_red_alu`` run bottom-up (``make synth-bottom-up-lmg_red_alu``) misses
   by 94.4 ps on a path from the input ``alu_req``, which drives 129 pins without a buffer
   because synthesis leaves fan-out repair to placement. That run predates the carry select of
   the integer lane.
