@@ -106,7 +106,6 @@ module lmg_rx_reorder
   logic        [            1:0] bank_req;
   logic        [            1:0] bank_we;
   logic        [1:0][BankBits-1:0] bank_addr;
-  lmg_body_t   [            1:0] bank_wdata;
   lmg_body_t   [            1:0] bank_rdata;
   logic                          write_valid;
   logic        [   SlotBits-1:0] write_slot;
@@ -170,36 +169,25 @@ module lmg_rx_reorder
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      bank_we[b]    = write_valid && (write_slot[0] == 1'(b));
-      bank_req[b]   = bank_we[b] || (drain && (read_q[0] == 1'(b)));
-      bank_addr[b]  = bank_we[b] ? write_slot[SlotBits-1:1] : read_q[SlotBits-1:1];
-      bank_wdata[b] = write_body;
+      bank_we[b]   = write_valid && (write_slot[0] == 1'(b));
+      bank_req[b]  = bank_we[b] || (drain && (read_q[0] == 1'(b)));
+      bank_addr[b] = bank_we[b] ? write_slot[SlotBits-1:1] : read_q[SlotBits-1:1];
     end
   end
 
-  lmg_ram_1p #(
-    .Depth(BankDepth),
-    .Width(BodyBits)
-  ) u_reorder_ram_even (
-    .clk  (clk),
-    .req  (bank_req[0]),
-    .we   (bank_we[0]),
-    .addr (bank_addr[0]),
-    .wdata(bank_wdata[0]),
-    .rdata(bank_rdata[0])
-  );
-
-  lmg_ram_1p #(
-    .Depth(BankDepth),
-    .Width(BodyBits)
-  ) u_reorder_ram_odd (
-    .clk  (clk),
-    .req  (bank_req[1]),
-    .we   (bank_we[1]),
-    .addr (bank_addr[1]),
-    .wdata(bank_wdata[1]),
-    .rdata(bank_rdata[1])
-  );
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    lmg_ram_1p #(
+      .Depth(BankDepth),
+      .Width(BodyBits)
+    ) u_ram (
+      .clk  (clk),
+      .req  (bank_req[b]),
+      .we   (bank_we[b]),
+      .addr (bank_addr[b]),
+      .wdata(write_body),
+      .rdata(bank_rdata[b])
+    );
+  end
 
   // Advance release on a pass. A fail leaves its own slot empty, holds the discarded flit behind
   // it again and rewinds read to release.

@@ -140,10 +140,10 @@ module lmg_formal_rx_reorder
   logic [   SeqBits-1:0]      deferred_offset;
   lmg_body_t                  drained_body;
 
-  assign tracked_slot[0]   = {u_dut.u_reorder_ram_even.tracked_addr_q, 1'b0};
-  assign tracked_slot[1]   = {u_dut.u_reorder_ram_odd.tracked_addr_q, 1'b1};
-  assign tracked_word[0]   = u_dut.u_reorder_ram_even.tracked_word_q[SeqBits:0];
-  assign tracked_word[1]   = u_dut.u_reorder_ram_odd.tracked_word_q[SeqBits:0];
+  assign tracked_slot[0]   = {u_dut.g_bank[0].u_ram.tracked_addr_q, 1'b0};
+  assign tracked_slot[1]   = {u_dut.g_bank[1].u_ram.tracked_addr_q, 1'b1};
+  assign tracked_word[0]   = u_dut.g_bank[0].u_ram.tracked_word_q[SeqBits:0];
+  assign tracked_word[1]   = u_dut.g_bank[1].u_ram.tracked_word_q[SeqBits:0];
   assign tracked_offset[0] = tracked_word[0][SeqBits-1:0] - release_seq;
   assign tracked_offset[1] = tracked_word[1][SeqBits-1:0] - release_seq;
   assign deferred_word     = u_dut.defer_body_q.slots[0][SeqBits:0];
