@@ -18,6 +18,7 @@ package lmg_pkg;
   localparam int unsigned DescBytes = 10;
   localparam int unsigned SlotsPerHalf = 7;
   localparam int unsigned NumSlots = 2 * SlotsPerHalf;
+  localparam int unsigned SlotCountBits = $clog2(NumSlots + 1);
   localparam int unsigned GranuleBytes = 16;
   localparam int unsigned GranuleBits = GranuleBytes * 8;
   localparam int unsigned Slot0Offset = 16;
@@ -427,6 +428,20 @@ package lmg_pkg;
     offset = (slot < SlotsPerHalf) ? Slot0Offset + slot * GranuleBytes
                                    : Slot7Offset + (slot - SlotsPerHalf) * GranuleBytes;
     return flit[offset*8+:GranuleBits];
+  endfunction
+
+  // Count the marked slots of a flit in a balanced tree of sums
+  function automatic logic [SlotCountBits-1:0] count_slots(input logic [NumSlots-1:0] mask);
+    logic [NumSlots-1:0][SlotCountBits-1:0] sum;
+    for (int i = 0; i < NumSlots; i++) begin
+      sum[i] = SlotCountBits'(mask[i]);
+    end
+    for (int d = 1; d < NumSlots; d *= 2) begin
+      for (int i = 0; i + d < NumSlots; i += 2 * d) begin
+        sum[i] = sum[i] + sum[i+d];
+      end
+    end
+    return sum[0];
   endfunction
 
   // Compare sequence numbers within half the space

@@ -202,20 +202,6 @@ module lmg_rx_order
     end
   end
 
-  // Count the message starts of a flit in a balanced tree of sums
-  function automatic logic [FlitStartBits-1:0] count_starts(input logic [NumSlots-1:0] som);
-    logic [NumSlots-1:0][FlitStartBits-1:0] sum;
-    for (int i = 0; i < NumSlots; i++) begin
-      sum[i] = FlitStartBits'(som[i]);
-    end
-    for (int d = 1; d < NumSlots; d *= 2) begin
-      for (int i = 0; i + d < NumSlots; i += 2 * d) begin
-        sum[i] = sum[i] + sum[i+d];
-      end
-    end
-    count_starts = sum[0];
-  endfunction
-
   // Every message start that passed the window check and has not yet reached a receive buffer or
   // red_granules is counted in pending_q. A re-initialization drops them all, so each is lost.
   always_comb begin
@@ -251,16 +237,16 @@ module lmg_rx_order
       end else begin
         pending_q <= pending_q
                    + StartBits'((flit_received && !duplicate && !out_of_window) ?
-                                count_starts(arrival_som) : '0)
+                                count_slots(arrival_som) : '0)
                    - StartBits'(tag_fail ? check_starts_q : '0)
                    - StartBits'(commit_q);
       end
       check_q <= stage_valid && !link.reinit;
       if (stage_valid) begin
-        check_starts_q <= count_starts(stage_som);
+        check_starts_q <= count_slots(stage_som);
       end
-      commit_q     <= count_starts(work_som);
-      commit_red_q <= count_starts(work_red);
+      commit_q     <= count_slots(work_som);
+      commit_red_q <= count_slots(work_red);
     end
   end
 

@@ -76,12 +76,6 @@ module lmg_rx_unpack
     end
   endfunction
 
-  function automatic logic [PosBits-1:0] count_all(input slot_mask_t mask);
-    slot_count_t below;
-    below     = count_below(mask);
-    count_all = below[NumSlots-1] + PosBits'(mask[NumSlots-1]);
-  endfunction
-
   // Scan the marked slots below each slot for the latest one
   function automatic slot_scan_t scan_below(input slot_mask_t mark, input slot_mask_t value);
     scan_below.any[0]   = 1'b0;
@@ -221,13 +215,13 @@ module lmg_rx_unpack
       fix_prev[v] = open_q[v] && (first_start || (cut_close && (present[v] == '0)));
 
       // Every message open before the flit or started in it is closed, or is still open after it
-      starts  = count_all(present[v] & som);
+      starts  = count_slots(present[v] & som);
       done[v] = DoneBits'(starts) + DoneBits'(open_q[v]) - DoneBits'(open[v]);
 
       // Leave the room of the message still open, which holds the granules from its start on
       tail    = present[v] & ~any_above(present[v] & som);
       room[v] = (((present[v] & som) != '0) ? LengthBits'(MaxMsgGranules) : room_q[v])
-              - LengthBits'(count_all(tail));
+              - LengthBits'(count_slots(tail));
     end
   end
 
@@ -284,11 +278,11 @@ module lmg_rx_unpack
       for (int i = 0; i < NumSlots; i++) begin
         out_pos[i] = out_pos[i] | (keep_q[v][i] ? kept_below[i] : '0);
       end
-      out_count[v] = count_all(keep_q[v]);
-      out_drop[v]  = count_all(drop_q[v]);
+      out_count[v] = count_slots(keep_q[v]);
+      out_drop[v]  = count_slots(drop_q[v]);
 
       // Place the boundary after the last granule that ends a message
-      out_tail_pos[v]   = count_all(keep_q[v] & (any_above(keep_q[v] & out_last) | out_last));
+      out_tail_pos[v]   = count_slots(keep_q[v] & (any_above(keep_q[v] & out_last) | out_last));
       out_tail_valid[v] = out_done[v] != '0;
     end
   end
