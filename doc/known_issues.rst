@@ -26,11 +26,13 @@ Missed targets and failing tests
 Features not built yet
 ----------------------
 
-* ``make synth`` of the whole tile has not completed, so the tile has no slack, area or macro
-  figure. The one-run synthesis (``make synth-lmg_tile``) was stopped in technology mapping at
-  9.3 GB after 49 minutes. ``make synth`` now builds the tile bottom-up and times it with a
-  timing model of every leaf, and it cannot finish until every leaf, ``lmg_red_ctx_table``
-  included, has been synthesized. Of the units,
+* The tile misses setup at WC after synthesis by 400.4 ps (TNS -2,499.0 ps, ``make synth``,
+  timed with leaf models). The worst path runs from a context clear of the register block
+  through ``lmg_red_ctx`` into its discard counter, and ``lmg_red_ctx_table``, ``lmg_tx_pack``
+  and ``lmg_rx_order`` also miss by 73.3, 41.3 and 33.7 ps on boundary paths. These paths have
+  not been fixed. The run predates the replay unit's RAM read change and the receive ordering
+  clean-ups. The one-run synthesis (``make synth-lmg_tile``) was stopped in technology mapping
+  at 9.3 GB after 49 minutes. Of the units,
   ``lmg_tx_pack``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker, ``lmg_phy_adapt`` and
   ``lmg_red_out`` meet setup at both corners after synthesis (``make synth-UNIT``), and so do
   the parts ``lmg_red_lane``, ``lmg_sec_aes_pipe`` and ``lmg_sec_ghash``. ``lmg_replay``,

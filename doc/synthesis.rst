@@ -361,11 +361,29 @@ Leaf                  Cells   Input bits Model (s) Run (s) Peak (GB) Inside WC I
 ``lmg_apb_bridge``    565     94         0         2       0.14      1,775.7   1,936.7
 ===================== ======= ========== ========= ======= ========= ========= =========
 
-Every leaf of the tile has its netlist and first models, and the glue has been built. The first pass of ``make synth`` gave -405.7 ps setup (TNS -2,570.2 ps) and 64.7 ps
-hold at WC, and 712.0 ps setup and 6.3 ps hold at BC, in 79 s at 3.5 GB. Every one of the 17
-leaves has slow inputs, so every leaf gets a second model, and the second pass, which gives the
-tile figure, had not finished when this was written. The first pass figure is not the tile
-figure, because slow leaf inputs make it optimistic.
+The first pass of ``make synth`` gave -405.7 ps setup (TNS -2,570.2 ps) at WC, in 79 s at
+3.5 GB. Every one of the 17 leaves has slow inputs, so every leaf gets a second model. The
+second pass gives the tile figure below, in 98 s at 3.6 GB. It was run on the RTL before the
+replay unit's RAM read change and the receive ordering clean-ups, so the ``lmg_replay`` and
+``lmg_rx_order`` leaves are the older ones.
+
+=========== ============= ============ ============= ============
+Corner      Setup WNS     Setup TNS    Hold WNS      Hold TNS
+=========== ============= ============ ============= ============
+WC          -400.4 ps     -2,499.0 ps  48.6 ps       0
+BC          719.6 ps      0            -1.5 ps       -10,506.0 ps
+=========== ============= ============ ============= ============
+
+The tile holds 7,007,786 cells and 424 macros (136 ``fakeram7_256x256`` and 288
+``fakeram7_64x256``) in 1,680,131 um2 of cell and macro area. Every leaf meets setup and hold
+inside at both corners, so every failing path crosses a leaf boundary. The worst runs from the
+core request register of ``lmg_apb_bridge`` through ``lmg_regs`` to ``clear_valid`` of
+``lmg_red_regs``, into ``held_valid`` of a staging RAM, through the discard logic of
+``lmg_red_ctx`` and back into ``discard_count`` of ``lmg_red_regs``. The other units that
+miss at WC are ``lmg_red_ctx_table`` (-73.3 ps, on the same clear), ``lmg_tx_pack`` (-41.3 ps,
+``new_ready`` of the replay unit to ``flit_ready``) and ``lmg_rx_order`` (-33.7 ps, the
+plaintext body from ``lmg_sec``'s stage port in the default build). The BC hold figure is
+before clock tree synthesis and hold repair, and is given for information only.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
