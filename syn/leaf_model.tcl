@@ -4,15 +4,11 @@ set leaf $::env(LMG_LEAF)
 set netlist $::env(LMG_LEAF_DIR)/$leaf.v
 set out_dir $::env(LMG_SLEW_DIR)
 set corner $::env(LMG_CORNER)
+source [file join [file dirname [info script]] units.tcl]
 puts "leaf model: $leaf at $corner from $netlist with the slews of $out_dir/$leaf.slews"
 
 # Read the libraries of the one corner and the leaf netlist
-define_corners $corner
-foreach lib $::env(${corner}_LIB_FILES) {
-  read_liberty -corner $corner $lib
-}
-read_verilog $netlist
-link_design $leaf
+read_leaf $corner $netlist $leaf
 
 # Read the constraints without their input driver. The design slews take its place, and the
 # glue already times the cell that drives each leaf input.

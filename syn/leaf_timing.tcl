@@ -10,12 +10,7 @@ puts "leaf timing: $leaf at $corner from $netlist"
 # Read the libraries of the one corner and the leaf netlist. The model writer takes the
 # combinational and clock-to-output delays of every corner of the run, so each corner has
 # its own run.
-define_corners $corner
-foreach lib $::env(${corner}_LIB_FILES) {
-  read_liberty -corner $corner $lib
-}
-read_verilog $netlist
-link_design $leaf
+read_leaf $corner $netlist $leaf
 read_sdc $::env(SDC_FILE)
 
 # Resets are buffered only at placement, so only data pins are timed, as in the tile

@@ -253,17 +253,6 @@ close $out
 set units [design_units $design models]
 lappend units "$design (other)" ""
 
-# Name the unit of an instance path
-proc unit_of {name} {
-  regsub -all {\\} $name {} name
-  regsub -all {\[[0-9]+\]} [string map {/ .} $name] {} name
-  foreach {unit prefix} $::units {
-    if {$prefix eq "" || [string match "$prefix.*" $name]} {
-      return $unit
-    }
-  }
-}
-
 # Start every unit empty
 set corner [lindex $corners 0]
 foreach {unit prefix} $units {
@@ -360,17 +349,7 @@ foreach {unit prefix} $units {
     $slack $path_text]
 }
 
-puts $out "\n== Macros"
-set macro_count {}
-foreach {unit prefix} $units {
-  foreach macro [dict get $macros $unit] {
-    dict incr macro_count $macro
-  }
-}
-dict for {macro count} $macro_count {
-  puts $out "macro: $macro $count"
-}
-puts $out "macros: [::tcl::mathop::+ 0 {*}[dict values $macro_count]]"
+write_macros $out $units $macros
 
 puts $out "\n== Worst path of each unit at $corner"
 foreach {unit prefix} $units {

@@ -72,3 +72,39 @@ proc cell_area {name lib_cell} {
   }
   return [get_property $lib_cell area]
 }
+
+# Name the unit of an instance path
+proc unit_of {name} {
+  regsub -all {\\} $name {} name
+  regsub -all {\[[0-9]+\]} [string map {/ .} $name] {} name
+  foreach {unit prefix} $::units {
+    if {$prefix eq "" || [string match "$prefix.*" $name]} {
+      return $unit
+    }
+  }
+}
+
+# Write the macros of every unit by shape, and their total
+proc write_macros {out units macros} {
+  puts $out "\n== Macros"
+  set macro_count {}
+  foreach {unit prefix} $units {
+    foreach macro [dict get $macros $unit] {
+      dict incr macro_count $macro
+    }
+  }
+  dict for {macro count} $macro_count {
+    puts $out "macro: $macro $count"
+  }
+  puts $out "macros: [::tcl::mathop::+ 0 {*}[dict values $macro_count]]"
+}
+
+# Read the libraries of one corner and a flat leaf netlist
+proc read_leaf {corner netlist leaf} {
+  define_corners $corner
+  foreach lib $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
+  read_verilog $netlist
+  link_design $leaf
+}
