@@ -262,14 +262,29 @@ module lmg_red_ctx
   end
 
   // Event counts
+  // Register both counts, so that the register block sees each event one cycle late and the
+  // path from a context clear through the discard checks ends here.
+  logic [EventBits-1:0] discard_next;
+  logic [2:0]           checksum_next;
+
   always_comb begin
-    discard_count  = '0;
-    checksum_count = '0;
+    discard_next  = '0;
+    checksum_next = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      discard_count = discard_count + EventBits'(asm_discards[p]) + EventBits'(reject[p]);
-      checksum_count = checksum_count +
-                       3'(stage_valid_q[p] && poison[p] &&
-                          !(clear_valid && (clear_context == stage_context_q[p])));
+      discard_next = discard_next + EventBits'(asm_discards[p]) + EventBits'(reject[p]);
+      checksum_next = checksum_next +
+                      3'(stage_valid_q[p] && poison[p] &&
+                         !(clear_valid && (clear_context == stage_context_q[p])));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_count  <= '0;
+      checksum_count <= '0;
+    end else begin
+      discard_count  <= discard_next;
+      checksum_count <= checksum_next;
     end
   end
 

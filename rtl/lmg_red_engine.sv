@@ -90,8 +90,8 @@ module lmg_red_engine
   );
 
 `ifndef SYNTHESIS
-  // Results leave only as counted events
-  assert property (@(posedge clk) disable iff (!rst_n) (|result_valid) |-> result_event)
+  // Results leave only as counted events, one cycle later
+  assert property (@(posedge clk) disable iff (!rst_n) (|result_valid) |=> result_event)
   else $error("lmg_red_engine: result pushed without its event");
 
   assert property (@(posedge clk) disable iff (!rst_n)

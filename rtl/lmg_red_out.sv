@@ -206,9 +206,19 @@ module lmg_red_out
   assign result       = hold_q;
   assign stall        = hold_valid_q && !push;
 
-  assign residue_event  = current && error;
-  assign poisoned_event = push && hold_q.header.poison;
-  assign result_event   = push;
+  // Register the events, so that the counters see them one cycle late and the verdict logic
+  // stays inside this unit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      residue_event  <= 1'b0;
+      poisoned_event <= 1'b0;
+      result_event   <= 1'b0;
+    end else begin
+      residue_event  <= current && error;
+      poisoned_event <= push && hold_q.header.poison;
+      result_event   <= push;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Epoch queue bounds

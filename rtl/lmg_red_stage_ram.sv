@@ -43,6 +43,7 @@ module lmg_red_stage_ram
   logic                         read_bank_q;
 
   logic                         new_valid;
+  logic                         held_live;
   logic                         new_bank;
   logic                         buffer_bank;
   logic                         read_bank;
@@ -58,7 +59,11 @@ module lmg_red_stage_ram
 
   // Drop writes of a cleared context
   assign new_valid = wr_valid && !(cancel_valid && (cancel_context == wr_context));
-  assign held_valid = buffer_valid_q && !(cancel_valid && (cancel_context == buffer_context_q));
+  assign held_live = buffer_valid_q && !(cancel_valid && (cancel_context == buffer_context_q));
+
+  // Report the buffer straight from its flops. A held write of a context cleared in this
+  // cycle still shows, which is harmless because a contribution to that context is refused.
+  assign held_valid   = buffer_valid_q;
   assign held_context = buffer_context_q;
 
   assign new_bank    = wr_slot[0];
@@ -68,13 +73,13 @@ module lmg_red_stage_ram
   // A read may not take the bank of a held write while a new one waits
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      bank_busy[b] = held_valid && new_valid && (buffer_bank == 1'(b));
+      bank_busy[b] = held_live && new_valid && (buffer_bank == 1'(b));
     end
   end
 
   // Schedule the held write first, then the new one
-  assign held_write = held_valid && !(rd_valid && (read_bank == buffer_bank));
-  assign new_direct = new_valid && (!held_valid || held_write) &&
+  assign held_write = held_live && !(rd_valid && (read_bank == buffer_bank));
+  assign new_direct = new_valid && (!held_live || held_write) &&
                       !(rd_valid && (read_bank == new_bank)) &&
                       !(held_write && (buffer_bank == new_bank));
   assign new_to_buffer = new_valid && !new_direct;
@@ -83,7 +88,7 @@ module lmg_red_stage_ram
     if (!rst_n) begin
       buffer_valid_q <= 1'b0;
     end else begin
-      buffer_valid_q <= new_to_buffer || (held_valid && !held_write);
+      buffer_valid_q <= new_to_buffer || (held_live && !held_write);
     end
   end
 
@@ -149,7 +154,7 @@ module lmg_red_stage_ram
 `ifndef SYNTHESIS
   // A write never waits on a full buffer
   assert property (@(posedge clk) disable iff (!rst_n)
-    new_to_buffer |-> (!held_valid || held_write))
+    new_to_buffer |-> (!held_live || held_write))
   else $error("lmg_red_stage_ram: write lost on a full buffer");
 
   // Reads never take a busy bank
