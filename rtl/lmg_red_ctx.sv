@@ -70,7 +70,6 @@ module lmg_red_ctx
   logic [NumPorts-1:0][AsmCountBits-1:0]           asm_discards;
   logic [NumPorts-1:0]                             accept;
   logic [NumPorts-1:0]                             reject;
-  logic [NumPorts-1:0][ContextBits-1:0]            accept_context;
   logic [NumPorts-1:0]                             stage_valid_q;
   logic [NumPorts-1:0][ContextBits-1:0]            stage_context_q;
   logic [NumPorts-1:0][SlotBits-1:0]               stage_slot_q;
@@ -132,8 +131,8 @@ module lmg_red_ctx
     .slot_count     (slot_count),
     .clear_valid    (clear_valid),
     .clear_context  (clear_context),
-    .accept_valid   (accept),
-    .accept_context (accept_context),
+    .accept_valid   (stage_valid_q),
+    .accept_context (stage_context_q),
     .written_valid  (written_valid),
     .written_context(written_context),
     .commit_valid   (commit_valid),
@@ -161,6 +160,9 @@ module lmg_red_ctx
     logic [ChunkBits-1:0]   expected;
     logic                   checks_ok;
     logic [31:0]            block_sum;
+    logic                   tail_moved;
+    logic [CountBits-1:0]   tail_next;
+    logic [SlotBits-1:0]    slot_offset;
 
     lmg_red_ctx_assemble u_assemble (
       .clk          (clk),
@@ -190,9 +192,17 @@ module lmg_red_ctx
                        (header.chunk == expected) &&
                        !(clear_valid && (clear_context == header.context_id));
 
-    assign accept[p]         = msg_valid[p] && checks_ok;
-    assign reject[p]         = msg_valid[p] && !checks_ok;
-    assign accept_context[p] = header.context_id;
+    assign accept[p] = msg_valid[p] && checks_ok;
+    assign reject[p] = msg_valid[p] && !checks_ok;
+
+    // Step past a contribution staged last cycle
+    // The table moves a ring tail one cycle after the accept, from the stage registers, so
+    // that no arrival check reaches its inputs. A contribution of the same context right
+    // behind takes the next slot here.
+    assign tail_moved  = stage_valid_q[p] && (stage_context_q[p] == header.context_id);
+    assign tail_next   = CountBits'(tail[index][p]) + 1'b1;
+    assign slot_offset = !tail_moved ? tail[index][p] :
+                         (tail_next >= slot_count[index][p]) ? '0 : tail_next[SlotBits-1:0];
 
     // Sum the block while the slot is assigned
     lmg_red_ctx_checksum u_checksum (
@@ -213,7 +223,7 @@ module lmg_red_ctx
     always_ff @(posedge clk) begin
       if (accept[p]) begin
         stage_context_q[p]  <= header.context_id;
-        stage_slot_q[p]     <= slot_base[index][p] + tail[index][p];
+        stage_slot_q[p]     <= slot_base[index][p] + slot_offset;
         stage_checksum_q[p] <= header.checksum;
         stage_block_q[p]    <= msg[p].block;
       end
@@ -324,6 +334,15 @@ module lmg_red_ctx
   // Every contribution is staged or discarded
   assert property (@(posedge clk) disable iff (!rst_n) msg_valid == (accept | reject))
   else $error("lmg_red_ctx: contribution neither staged nor discarded");
+
+  // Every staged slot lies at the ring tail that the table holds for it
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check_port
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid_q[p] |-> stage_slot_q[p] ==
+        slot_base[CtxIdxBits'(stage_context_q[p])][p] + tail[CtxIdxBits'(stage_context_q[p])][p])
+    else $error("lmg_red_ctx: port %0d staged off the ring tail of context %0d", p,
+                stage_context_q[p]);
+  end
 `endif
 
 endmodule

@@ -56,7 +56,7 @@ chunk completes, the result goes out poisoned and the contributors get their cre
 is counted in ``CHECKSUMS``.
 
 Discards are reported on ``discard[p]`` one pulse per cycle. A short burst of discards is spread
-over the following cycles, and ``DISCARDS`` counts every one of them in the cycle it happens.
+over the following cycles, and ``DISCARDS`` counts every one of them one cycle after it happens.
 
 Staging RAM
 -----------
@@ -67,6 +67,11 @@ contribution is written directly when its bank is free, otherwise it waits in a 
 of one contribution. The buffer is always written before a newer contribution, so slots of one
 context are written in order. An issue read may take the bank of the buffered write only while
 no new contribution is waiting, so a write is never lost and the granule input never stalls.
+
+The staging RAM reports its buffered write to the arrival checks straight from its flops, even
+in the cycle in which a clear of that context cancels it. This is safe because a contribution to
+a context that is being cleared is discarded anyway, and it keeps the clear decode off the path
+into the checks.
 
 A slot counts as staged only once it is written to the RAM. The ring pointers of every context
 and port (tail, issue and release offsets, wrapping at the slot count) and the number of staged
@@ -107,6 +112,11 @@ Passes, or fails for the second time           Slots released, result registered
 A rewind drops every beat in flight and sets the issue pointers of every context back to its
 oldest unreleased chunk, so chunk order is kept per context. A small queue of one bit per beat
 marks each beat in the ALU with the rewind epoch in which it was issued.
+
+Every event for the counters of the register window (discards, checksum errors, residue errors,
+poisoned results and results) leaves its unit from a flop, so each counter and its interrupt
+status bit see the event one cycle after it happens. This keeps the verdict and arrival logic
+off the paths into the register block.
 
 The result register pushes its message to every port in ``PORT_MASK`` in one cycle, once all of
 them have room. While it waits the gate issues nothing, and beats that arrive meanwhile are
