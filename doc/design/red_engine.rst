@@ -77,6 +77,11 @@ A slot counts as staged only once it is written to the RAM. The ring pointers of
 and port (tail, issue and release offsets, wrapping at the slot count) and the number of staged
 slots are kept in ``lmg_red_ctx_table``. Slot addresses are the base plus the offset.
 
+The table moves a tail one cycle after the accept, from the stage registers of the port, so the
+arrival checks end in flops of ``lmg_red_ctx`` and never reach the table's inputs. When the
+next contribution of the same context arrives on the port in the cycle right after, the slot is
+taken one step past the tail that the table still holds.
+
 Rank gate and issue
 -------------------
 
