@@ -72,10 +72,12 @@ module lmg_tx_gearbox
   // Stall at 256 unacknowledged flits
   assign window_open = (next_seq_q - ack_point) != WindowLimit;
 
-  // Fill the next flit up to a whole flit, or up to a cut and its mark
+  // Fill the next flit up to a whole flit, or up to a cut and its mark. Load only into an empty
+  // flit register, so that flit_ready reaches nothing but the flit valid flag. The consumer
+  // takes a flit at most every other cycle, so refilling in the cycle after the handshake keeps
+  // the flit rate.
   assign cut_due = cut_q && (cut_pos_q <= LevelBits'(DataSlots));
-  assign load = ((level_q != '0) || cut_q) && (!flit_valid_q || handshake) && window_open
-                && !reinit;
+  assign load = ((level_q != '0) || cut_q) && !flit_valid_q && window_open && !reinit;
   assign mark = load && cut_due;
   always_comb begin
     take = '0;
