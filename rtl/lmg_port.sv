@@ -174,8 +174,8 @@ module lmg_port
     assign order_flit   = checked_flit;
     assign stage_ready  = '1;
     assign verdict_pass = 1'b1;
-    assign plain_valid  = stage_valid;
-    assign plain_body   = stage_body;
+    assign plain_valid  = 1'b0;
+    assign plain_body   = '0;
     assign peek_seq     = '0;
     assign sec_reg_rsp  = '0;
     assign sec_irq      = 1'b0;

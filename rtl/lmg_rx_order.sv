@@ -87,6 +87,8 @@ module lmg_rx_order
   logic      [FlitStartBits-1:0]                                   commit_q;
   logic      [FlitStartBits-1:0]                                   commit_red_q;
   logic                                                            tag_fail;
+  logic                                                            unpack_valid;
+  lmg_body_t                                                       unpack_body;
 
   // Sequence check and reorder buffer
   lmg_rx_reorder u_reorder (
@@ -119,14 +121,20 @@ module lmg_rx_order
   // half flit per cycle
   assign reorder_ready = stage_ready & {2{!(ctrl.engine_mode && stage_valid)}};
 
+  // Take the presented flit straight from the reorder buffer without the in-order check. The
+  // stage ports then leave the unit only with the check, so that the path from the reorder RAM
+  // into the unpacker lies inside this unit and never runs out and back in through the port.
+  assign unpack_valid = check_enable ? plain_valid : stage_valid;
+  assign unpack_body  = check_enable ? plain_body : stage_body;
+
   // Unpack one flit per cycle, as the in-order stage passes it
   lmg_rx_unpack u_unpack (
     .clk           (clk),
     .rst_n         (rst_n),
     .flush         (link.reinit),
     .engine_mode   (ctrl.engine_mode),
-    .in_valid      (plain_valid),
-    .in_body       (plain_body),
+    .in_valid      (unpack_valid),
+    .in_body       (unpack_body),
     .out_data      (unpack_data),
     .out_keep      (unpack_keep),
     .out_pos       (unpack_pos),
@@ -216,9 +224,10 @@ module lmg_rx_order
   // cycle later and a re-initialization flushes it.
   always_comb begin
     for (int i = 0; i < NumSlots; i++) begin
-      work_som[i] = plain_valid && !link.reinit && plain_body.desc[i].valid && plain_body.desc[i].som;
+      work_som[i] = unpack_valid && !link.reinit && unpack_body.desc[i].valid
+                  && unpack_body.desc[i].som;
       work_red[i] = ctrl.engine_mode && i < SlotsPerHalf && work_som[i]
-                  && plain_body.desc[i].vc == VcReduction;
+                  && unpack_body.desc[i].vc == VcReduction;
     end
   end
 
@@ -281,7 +290,7 @@ module lmg_rx_order
 
   // With nothing held, presented, under check or unpacked, no start is pending
   assert property (@(posedge clk) disable iff (!rst_n || link.reinit)
-    held_slots == '0 && !stage_valid && !check_q && !plain_valid |->
+    held_slots == '0 && !stage_valid && !check_q && !unpack_valid |->
       pending_q == StartBits'(commit_q))
   else $error("lmg_rx_order: %0d message starts pending with the receive path empty",
               pending_q - StartBits'(commit_q));

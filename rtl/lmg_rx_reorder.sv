@@ -105,6 +105,7 @@ module lmg_rx_reorder
 
   logic        [            1:0] bank_req;
   logic        [            1:0] bank_we;
+  logic        [            1:0] bank_read;
   logic        [1:0][BankBits-1:0] bank_addr;
   lmg_body_t   [            1:0] bank_rdata;
   logic                          write_valid;
@@ -167,11 +168,14 @@ module lmg_rx_reorder
   assign write_slot      = defer_q ? defer_slot_q : header.seq[SlotBits-1:0];
   assign write_body      = defer_q ? defer_body_q : body;
 
+  // Steer the address by the drain, which never shares a bank with a write, so that the
+  // arrival decode reaches only the enables and not the address of every macro
   always_comb begin
     for (int b = 0; b < 2; b++) begin
+      bank_read[b] = drain && (read_q[0] == 1'(b));
       bank_we[b]   = write_valid && (write_slot[0] == 1'(b));
-      bank_req[b]  = bank_we[b] || (drain && (read_q[0] == 1'(b)));
-      bank_addr[b] = bank_we[b] ? write_slot[SlotBits-1:1] : read_q[SlotBits-1:1];
+      bank_req[b]  = bank_we[b] || bank_read[b];
+      bank_addr[b] = bank_read[b] ? read_q[SlotBits-1:1] : write_slot[SlotBits-1:1];
     end
   end
 

@@ -5,9 +5,13 @@ The receive ordering unit (``lmg_rx_order``, one per port) takes every flit that
 receive CRC check, puts the data flits back into sequence order, passes each one through the
 in-order stage, unpacks their granules into one receive buffer per VC and delivers whole
 messages on ``m_axis``. In the security build the in-order stage is the decryption and tag
-check of ``lmg_sec``. In the other builds ``lmg_port`` ties it off: it is always ready, passes
-every flit in the same cycle, and ``check_enable`` is low, so ``release`` moves with ``read``
-and behaviour and latency are cycle for cycle those of a unit without the stage. It also produces the
+check of ``lmg_sec``. In the other builds ``check_enable`` is low and ``lmg_port`` ties the stage
+off. It is always ready, every presentation passes at once, so ``release`` moves with ``read``,
+and the unpacker takes the presented flit directly from the reorder block instead of from
+``plain_valid`` and ``plain_body``. Behaviour and latency are then cycle for cycle those of a
+unit without the stage. The direct path keeps the route from the reorder RAM into the unpacker
+inside the unit, where its synthesis run times it, rather than out through ``stage_body`` and
+back in through ``plain_body``. It also produces the
 cumulative ACK, the NAKs and the credit limits that the local transmitter places in its
 headers. The unit is split into four blocks that form one pipeline.
 
@@ -100,7 +104,7 @@ of 32 and a power of two).
    * - ``plain_valid``, ``plain_body``
      - in
      - ``logic``, ``lmg_body_t``
-     - Flit from the in-order stage to the unpacker
+     - Flit from the in-order stage to the unpacker, used only while ``check_enable`` is high
    * - ``peek_seq``, ``peek_held``, ``peek_slot``
      - in, out, out
      - ``logic [7:0]``, ``logic``, ``logic``
@@ -177,7 +181,9 @@ meets a drain read in the same bank waits one cycle in a defer register and is w
 next cycle. That cycle has no arriving flit, and the drain reads the other bank, so the
 deferred write always goes through. The slot counts as held from the cycle of the store. Giving
 the store priority over the drain instead would lock the drain into the cycles between
-arrivals and halve its rate.
+arrivals and halve its rate. The bank address follows the drain, which never shares a bank with
+a write, so the decode of the arriving flit reaches only the enables of the macros and not
+their addresses.
 
 Without the in-order check nothing else limits the drain. In engine mode ``lmg_rx_order``
 lowers the stage-ready inputs of the reorder block in the cycle after each presentation, because
