@@ -72,10 +72,8 @@ module lmg_tx_gearbox
   // Stall at 256 unacknowledged flits
   assign window_open = (next_seq_q - ack_point) != WindowLimit;
 
-  // Fill the next flit up to a whole flit, or up to a cut and its mark. Load only into an empty
-  // flit register, so that flit_ready reaches nothing but the flit valid flag. The consumer
-  // takes a flit at most every other cycle, so refilling in the cycle after the handshake keeps
-  // the flit rate.
+  // Fill the next flit up to a whole flit, or up to a cut and its mark. Load only an empty flit
+  // register, so that flit_ready drives nothing but its valid flag.
   assign cut_due = cut_q && (cut_pos_q <= LevelBits'(DataSlots));
   assign load = ((level_q != '0) || cut_q) && !flit_valid_q && window_open && !reinit;
   assign mark = load && cut_due;
@@ -173,6 +171,8 @@ module lmg_tx_gearbox
           end
         end
       end else if (handshake) begin
+        // Refill in the next cycle, which keeps the flit rate because a flit is taken at most
+        // every other cycle
         flit_valid_q <= 1'b0;
       end
     end
@@ -255,6 +255,9 @@ module lmg_tx_gearbox
       (cut_q && cut_pos_q != '0) |-> (store_q[cut_pos_q-1'b1].vc == cut_vc_q
                                       && !store_q[cut_pos_q-1'b1].eom);
   endproperty
+  property p_empty_after_take;
+    @(posedge clk) disable iff (!rst_n) handshake |=> !flit_valid_q;
+  endproperty
   property p_marker_waits;
     @(posedge clk) disable iff (!rst_n) (marker && cut_q) |-> !absorb;
   endproperty
@@ -272,6 +275,8 @@ module lmg_tx_gearbox
   assert property (p_cut_ends_open_message);
   a_marker_waits :
   assert property (p_marker_waits);
+  a_empty_after_take :
+  assert property (p_empty_after_take);
   if (Sec) begin : g_tag_check
     a_tag_slot_empty :
     assert property (

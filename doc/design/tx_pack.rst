@@ -113,9 +113,12 @@ Gearbox and flits
 -----------------
 
 The arbiter stages one beat at a time. The gearbox keeps a head-aligned store of 24 granules
-and appends the staged beat only when all of it fits. Whenever the flit register is empty or
-being taken, it is loaded with the first 14 (13 with ``Sec``) stored granules, or fewer if fewer
-are stored, and the store shifts down. Slots are filled from slot 0 and every unused slot and
+and appends the staged beat only when all of it fits. Whenever the flit register is empty, it is
+loaded with the first 14 (13 with ``Sec``) stored granules, or fewer if fewer are stored, and
+the store shifts down. A taken flit leaves the register empty in the next cycle, so the refill
+waits one cycle. The replay unit and the security unit take a flit at most every other cycle,
+so the flit rate is kept, and ``flit_ready`` drives nothing but the valid flag of the flit
+register. No path runs from ``flit_ready`` to an output or into the store. Slots are filled from slot 0 and every unused slot and
 descriptor is zero. Descriptors carry valid, VC, start and end of message per slot. Messages of
 different VCs can share a flit.
 
@@ -165,6 +168,7 @@ Path                                              Cycles
 
 The pipeline sustains one 14-granule flit every two cycles from one VC (112 message bytes per
 cycle), because the store keeps at least 14 granules at every flit slot once a backlog exists.
+A consumer that takes a flit in every cycle gets one at most every other cycle.
 The arbiter reads at most one beat per cycle, so a stream of short messages, and results with
 their 8-plus-1 split, fills flits less fully.
 
