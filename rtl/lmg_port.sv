@@ -66,14 +66,14 @@ module lmg_port
 
   // In-order stage between the reorder buffer and the unpacker
   logic [1:0]         stage_ready;
-  logic               stage_valid;
-  lmg_body_t          stage_body;
   logic               verdict_pass;
   logic               plain_valid;
   lmg_body_t          plain_body;
   logic [WindowBits-1:0] peek_seq;
-  // Key-slot look-ahead of the reorder buffer, used only with security
+  // Stage output and key-slot look-ahead of the reorder buffer, used only with security
   /* verilator lint_off UNUSEDSIGNAL */
+  logic               stage_valid;
+  lmg_body_t          stage_body;
   logic               peek_held;
   logic               peek_slot;
   logic               next_valid;
