@@ -121,9 +121,9 @@ module lmg_rx_order
   // half flit per cycle
   assign reorder_ready = stage_ready & {2{!(ctrl.engine_mode && stage_valid)}};
 
-  // Take the presented flit straight from the reorder buffer without the in-order check. The
-  // stage ports then leave the unit only with the check, so that the path from the reorder RAM
-  // into the unpacker lies inside this unit and never runs out and back in through the port.
+  // Without the in-order check, take the presented flit straight from the reorder buffer. The
+  // path from the reorder RAM into the unpacker then stays inside this unit instead of leaving
+  // through stage_body and coming back through plain_body.
   assign unpack_valid = check_enable ? plain_valid : stage_valid;
   assign unpack_body  = check_enable ? plain_body : stage_body;
 
