@@ -217,6 +217,6 @@ Measurement (seed 1)                            ``Sec`` = 0           ``Sec`` = 
 First beat to flit offered, idle                4 cycles              4 cycles
 Result push to flit offered, idle               4 cycles              4 cycles
 One VC, 32-granule messages, one flit per slot  14.000 granules/slot  13.000 granules/slot
-Four VCs and results, one flit per slot         13.93 granules/slot   13.00 granules/slot
+Four VCs and results, one flit per slot         13.96 granules/slot   13.00 granules/slot
 Results alone, one flit per slot                9.000 granules/slot   9.000 granules/slot
 =============================================== ===================== ====================
