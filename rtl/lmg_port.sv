@@ -66,14 +66,14 @@ module lmg_port
 
   // In-order stage between the reorder buffer and the unpacker
   logic [1:0]         stage_ready;
-  logic               stage_valid;
-  lmg_body_t          stage_body;
   logic               verdict_pass;
   logic               plain_valid;
   lmg_body_t          plain_body;
   logic [WindowBits-1:0] peek_seq;
-  // Key-slot look-ahead of the reorder buffer, used only with security
+  // Stage output and key-slot look-ahead of the reorder buffer, used only with security
   /* verilator lint_off UNUSEDSIGNAL */
+  logic               stage_valid;
+  lmg_body_t          stage_body;
   logic               peek_held;
   logic               peek_slot;
   logic               next_valid;
@@ -174,8 +174,8 @@ module lmg_port
     assign order_flit   = checked_flit;
     assign stage_ready  = '1;
     assign verdict_pass = 1'b1;
-    assign plain_valid  = stage_valid;
-    assign plain_body   = stage_body;
+    assign plain_valid  = 1'b0;
+    assign plain_body   = '0;
     assign peek_seq     = '0;
     assign sec_reg_rsp  = '0;
     assign sec_irq      = 1'b0;
