@@ -342,6 +342,7 @@ package lmg_pkg;
     logic        write;
     logic [13:0] addr;
     logic [31:0] wdata;
+    logic [3:0]  strb;
   } lmg_reg_req_t;
 
   typedef struct packed {

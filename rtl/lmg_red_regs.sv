@@ -46,6 +46,7 @@ module lmg_red_regs
   localparam int unsigned NumCounters = 5;
   localparam int unsigned CtxIdxBits = (NumCtx > 1) ? $clog2(NumCtx) : 1;
   localparam int unsigned CfgBits = 16;
+  localparam int unsigned CtxDataBits = 16 + CountBits;
 
   // Register offsets
   localparam logic [13:0] AddrCtrl = 14'h000;
@@ -77,6 +78,17 @@ module lmg_red_regs
   ctx_idx_t                         ctx_idx;
   logic                             counter_clear;
   logic [NumCounters-1:0][31:0]     increment;
+  logic                             ctx_write;
+  logic                             ctx_clear;
+
+  // Context write, one cycle behind the request
+  logic                             write_valid_q;
+  ctx_idx_t                         write_index_q;
+  logic [2:0]                       write_word_q;
+  logic [CtxDataBits-1:0]           write_data_q;
+  logic [3:0]                       write_strb_q;
+  logic                             clear_valid_q;
+  logic [ContextBits-1:0]           clear_context_q;
 
   // Decode
   assign is_write     = reg_req.valid && reg_req.write;
@@ -86,7 +98,8 @@ module lmg_red_regs
   assign ctx_in_range = 32'(ctx_index) < NumCtx;
   assign ctx_idx      = CtxIdxBits'(ctx_index);
   assign counter_clear = is_write && !is_ctx && (reg_req.addr == AddrCntClear) &&
-                         reg_req.wdata[0];
+                         reg_req.strb[0] && reg_req.wdata[0];
+  assign ctx_write     = is_write && is_ctx && ctx_in_range;
 
   // Control registers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -103,21 +116,54 @@ module lmg_red_regs
       end
       if (is_write && !is_ctx) begin
         case (reg_req.addr)
-          AddrCtrl:      red_enable <= reg_req.wdata[0];
-          AddrPortMask:  port_mask <= reg_req.wdata[NumPorts-1:0];
-          AddrInject: begin
-            inject_armed <= reg_req.wdata[InjectArmBit];
-            inject_stage <= reg_req.wdata[9:8];
-            inject_lane  <= reg_req.wdata[5:0];
+          AddrCtrl: begin
+            if (reg_req.strb[0]) red_enable <= reg_req.wdata[0];
           end
-          AddrIrqEnable: irq_enable_q <= reg_req.wdata[NumCounters-1:0];
+          AddrPortMask: begin
+            if (reg_req.strb[0]) port_mask <= reg_req.wdata[NumPorts-1:0];
+          end
+          AddrInject: begin
+            if (reg_req.strb[3]) inject_armed <= reg_req.wdata[InjectArmBit];
+            if (reg_req.strb[1]) inject_stage <= reg_req.wdata[9:8];
+            if (reg_req.strb[0]) inject_lane <= reg_req.wdata[5:0];
+          end
+          AddrIrqEnable: begin
+            if (reg_req.strb[0]) irq_enable_q <= reg_req.wdata[NumCounters-1:0];
+          end
           default: ;
         endcase
       end
     end
   end
 
-  // Context configuration and slots
+  // Clear the state of a context that is disabled or newly enabled
+  assign ctx_clear = ctx_write && (ctx_word == CtxWordCfg) && reg_req.strb[0] &&
+                     !(reg_req.wdata[0] && ctx_cfg_q[ctx_idx][0]);
+
+  // Hold the context write for one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q   <= 1'b0;
+      write_index_q   <= '0;
+      write_word_q    <= '0;
+      write_data_q    <= '0;
+      write_strb_q    <= '0;
+      clear_valid_q   <= 1'b0;
+      clear_context_q <= '0;
+    end else begin
+      write_valid_q <= ctx_write;
+      clear_valid_q <= ctx_clear;
+      if (ctx_write) begin
+        write_index_q   <= ctx_idx;
+        write_word_q    <= ctx_word;
+        write_data_q    <= reg_req.wdata[CtxDataBits-1:0];
+        write_strb_q    <= reg_req.strb;
+        clear_context_q <= ContextBits'(ctx_index);
+      end
+    end
+  end
+
+  // Context configuration and slots, written in the cycle of the clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < NumCtx; c++) begin
@@ -125,14 +171,18 @@ module lmg_red_regs
         slot_base[c]  <= '0;
         slot_count[c] <= '0;
       end
-    end else if (is_write && is_ctx && ctx_in_range) begin
-      if (ctx_word == CtxWordCfg) begin
-        ctx_cfg_q[ctx_idx] <= reg_req.wdata[CfgBits-1:0];
+    end else if (write_valid_q) begin
+      if (write_word_q == CtxWordCfg) begin
+        if (write_strb_q[0]) ctx_cfg_q[write_index_q][7:0] <= write_data_q[7:0];
+        if (write_strb_q[1]) ctx_cfg_q[write_index_q][15:8] <= write_data_q[15:8];
       end
       for (int p = 0; p < NumPorts; p++) begin
-        if (ctx_word == 3'(p + 1)) begin
-          slot_base[ctx_idx][p]  <= reg_req.wdata[7:0];
-          slot_count[ctx_idx][p] <= reg_req.wdata[16+:CountBits];
+        if (write_word_q == 3'(p + 1)) begin
+          if (write_strb_q[0]) slot_base[write_index_q][p] <= write_data_q[7:0];
+          if (write_strb_q[2]) slot_count[write_index_q][p][7:0] <= write_data_q[23:16];
+          if (write_strb_q[3]) begin
+            slot_count[write_index_q][p][CountBits-1] <= write_data_q[CtxDataBits-1];
+          end
         end
       end
     end
@@ -148,10 +198,8 @@ module lmg_red_regs
     end
   end
 
-  // Clear the state of a context that is disabled or newly enabled
-  assign clear_valid   = is_write && is_ctx && ctx_in_range && (ctx_word == CtxWordCfg) &&
-                         !(reg_req.wdata[0] && ctx_cfg_q[ctx_idx][0]);
-  assign clear_context = ctx_index;
+  assign clear_valid   = clear_valid_q;
+  assign clear_context = clear_context_q;
 
   // Counters
   assign increment[0] = 32'(discard_count);
@@ -175,7 +223,7 @@ module lmg_red_regs
         if (increment[i] != '0) begin
           irq_status_q[i] <= 1'b1;
         end else if (is_write && !is_ctx && (reg_req.addr == AddrIrqStatus) &&
-                     reg_req.wdata[i]) begin
+                     reg_req.strb[0] && reg_req.wdata[i]) begin
           irq_status_q[i] <= 1'b0;
         end
       end
@@ -246,6 +294,16 @@ module lmg_red_regs
 
   assert property (@(posedge clk) disable iff (!rst_n) !reg_req.valid |=> !reg_rsp.valid)
   else $error("lmg_red_regs: answer without a request");
+
+  // A held context write is applied before the next request is decoded
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid_q |-> !reg_req.valid)
+  else $error("lmg_red_regs: request while a context write is held");
+
+  // Clear only with a write of the same context
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clear_valid_q |-> write_valid_q && (write_word_q == CtxWordCfg) &&
+                      (clear_context_q == ContextBits'(write_index_q)))
+  else $error("lmg_red_regs: clear without its configuration write");
 `endif
 
 endmodule

@@ -99,6 +99,9 @@ module lmg_regs
   logic                                             is_sec;
   logic                                             local_write;
   logic [ApbDataBits-1:0]                           write_mask;
+  logic [ApbDataBits-1:0]                           port_word;
+  logic                                             port_word_valid;
+  logic [ApbDataBits-1:0]                           port_merged;
   logic [NumPorts-1:0]                              port_irq;
 
   assign block       = core_addr[15:12];
@@ -114,6 +117,34 @@ module lmg_regs
       write_mask[8*b+:8] = {8{core_strb[b]}};
     end
   end
+
+  // Current value of the addressed port register that software can write
+  always_comb begin
+    port_word       = '0;
+    port_word_valid = 1'b1;
+    unique case (port_offset)
+      PortCtrl: begin
+        port_word = {28'd0, 1'b0, ctrl_q[port_index].engine_mode,
+                     ctrl_q[port_index].fec_flag_only, ctrl_q[port_index].enable};
+      end
+      PortVcWeight:    port_word = {16'd0, ctrl_q[port_index].vc_weight};
+      PortReplay: begin
+        port_word = {8'd0, ctrl_q[port_index].replay_limit, ctrl_q[port_index].replay_period};
+      end
+      PortHeartbeat:   port_word = {12'd0, ctrl_q[port_index].heartbeat_period};
+      PortErrorWindow: begin
+        port_word = {ctrl_q[port_index].error_threshold, 11'd0,
+                     ctrl_q[port_index].error_window_log2};
+      end
+      PortLockLoss:    port_word = {24'd0, ctrl_q[port_index].lock_loss_run};
+      PortTraining:    port_word = {12'd0, ctrl_q[port_index].training_timeout};
+      PortIrqEnable:   port_word = 32'(irq_enable[port_index]);
+      default:         port_word_valid = 1'b0;
+    endcase
+  end
+
+  // Keep the bytes whose strobe is clear
+  assign port_merged = (port_word & ~write_mask) | (core_wdata & write_mask);
 
   // Read mux for local registers
   always_comb begin
@@ -132,23 +163,10 @@ module lmg_regs
       if (port_offset >= PortCounterBase &&
           port_offset < PortCounterBase + 10'(4 * NumPortEvents)) begin
         read_data = counter[port_index][(port_offset - PortCounterBase) >> 2];
+      end else if (port_word_valid) begin
+        read_data = port_word;
       end else begin
         unique case (port_offset)
-          PortCtrl: begin
-            read_data = {28'd0, 1'b0, ctrl_q[port_index].engine_mode,
-                         ctrl_q[port_index].fec_flag_only, ctrl_q[port_index].enable};
-          end
-          PortVcWeight:    read_data = {16'd0, ctrl_q[port_index].vc_weight};
-          PortReplay: begin
-            read_data = {8'd0, ctrl_q[port_index].replay_limit, ctrl_q[port_index].replay_period};
-          end
-          PortHeartbeat:   read_data = {12'd0, ctrl_q[port_index].heartbeat_period};
-          PortErrorWindow: begin
-            read_data = {ctrl_q[port_index].error_threshold, 11'd0,
-                         ctrl_q[port_index].error_window_log2};
-          end
-          PortLockLoss:    read_data = {24'd0, ctrl_q[port_index].lock_loss_run};
-          PortTraining:    read_data = {12'd0, ctrl_q[port_index].training_timeout};
           PortStatus: begin
             read_data = {port_status[port_index].lane_skew, 9'd0,
                          port_status[port_index].peer_sec,
@@ -162,7 +180,6 @@ module lmg_regs
                          port_status[port_index].tx_ack_point};
           end
           PortIrqStatus:    read_data = 32'(irq_status[port_index]);
-          PortIrqEnable:    read_data = 32'(irq_enable[port_index]);
           PortCounterClear: read_data = '0;
           default:          read_error = 1'b1;
         endcase
@@ -227,12 +244,14 @@ module lmg_regs
     red_reg_req.write = core_write;
     red_reg_req.addr  = core_addr[13:0];
     red_reg_req.wdata = core_wdata;
+    red_reg_req.strb  = core_strb;
     for (int p = 0; p < NumPorts; p++) begin
       sec_reg_req[p]       = '0;
       sec_reg_req[p].valid = core_req && is_sec && (core_addr[13:12] == 2'(p));
       sec_reg_req[p].write = core_write;
       sec_reg_req[p].addr  = {2'b00, core_addr[11:0]};
       sec_reg_req[p].wdata = core_wdata;
+      sec_reg_req[p].strb  = core_strb;
     end
   end
 
@@ -277,30 +296,30 @@ module lmg_regs
             end
           end
           PortVcWeight: begin
-            ctrl_q[port_index].vc_weight <= core_wdata[15:0];
+            ctrl_q[port_index].vc_weight <= port_merged[15:0];
           end
           PortReplay: begin
-            ctrl_q[port_index].replay_period <= core_wdata[15:0];
-            ctrl_q[port_index].replay_limit  <= core_wdata[23:16];
+            ctrl_q[port_index].replay_period <= port_merged[15:0];
+            ctrl_q[port_index].replay_limit  <= port_merged[23:16];
           end
           PortHeartbeat: begin
-            ctrl_q[port_index].heartbeat_period <= core_wdata[19:0];
+            ctrl_q[port_index].heartbeat_period <= port_merged[19:0];
           end
           PortErrorWindow: begin
-            ctrl_q[port_index].error_window_log2 <= core_wdata[4:0];
-            ctrl_q[port_index].error_threshold   <= core_wdata[31:16];
+            ctrl_q[port_index].error_window_log2 <= port_merged[4:0];
+            ctrl_q[port_index].error_threshold   <= port_merged[31:16];
           end
           PortLockLoss: begin
-            ctrl_q[port_index].lock_loss_run <= core_wdata[7:0];
+            ctrl_q[port_index].lock_loss_run <= port_merged[7:0];
           end
           PortTraining: begin
-            ctrl_q[port_index].training_timeout <= core_wdata[19:0];
+            ctrl_q[port_index].training_timeout <= port_merged[19:0];
           end
           PortIrqEnable: begin
-            irq_enable[port_index] <= core_wdata[NumPortEvents-1:0];
+            irq_enable[port_index] <= port_merged[NumPortEvents-1:0];
           end
           PortCounterClear: begin
-            counter_clear[port_index] <= core_wdata[0];
+            counter_clear[port_index] <= core_wdata[0] && core_strb[0];
           end
           default: begin
           end
@@ -332,7 +351,8 @@ module lmg_regs
         end
         if (local_write && block == BlockPort && port_index == 2'(p) &&
             port_offset == PortIrqStatus) begin
-          irq_status[p] <= (irq_status[p] & ~core_wdata[NumPortEvents-1:0]) | port_events[p];
+          irq_status[p] <= (irq_status[p] & ~(core_wdata[NumPortEvents-1:0] &
+                                              write_mask[NumPortEvents-1:0])) | port_events[p];
         end else begin
           irq_status[p] <= irq_status[p] | port_events[p];
         end

@@ -52,6 +52,7 @@ module lmg_sec_regs
   logic                          mapped;
   logic                          refused;
   logic [31:0]                   rdata;
+  logic [31:0]                   write_mask;
 
   // Decode
   assign write       = reg_req.valid && reg_req.write;
@@ -59,6 +60,11 @@ module lmg_sec_regs
                     && reg_req.addr < AddrSlotBase + 14'(NumKeySlots * SlotStride);
   assign slot_index  = reg_req.addr[7:6];
   assign slot_offset = reg_req.addr[5:0];
+
+  // Expand byte strobes
+  always_comb begin
+    for (int b = 0; b < 4; b++) write_mask[8*b+:8] = {8{reg_req.strb[b]}};
+  end
 
   always_comb begin
     mapped = 1'b1;
@@ -85,8 +91,8 @@ module lmg_sec_regs
   end
 
   // Refuse a load of a slot that a flit still needs
-  assign refused = write && in_slots && slot_offset == 6'(LoadOffset) && reg_req.wdata[0]
-                && !load_allowed[slot_index];
+  assign refused = write && in_slots && slot_offset == 6'(LoadOffset) && reg_req.strb[0]
+                && reg_req.wdata[0] && !load_allowed[slot_index];
 
   assign irq_set = {reinit, key_loaded, tag_error};
 
@@ -113,13 +119,14 @@ module lmg_sec_regs
       if (write && mapped) begin
         if (in_slots) begin
           if (slot_offset < 6'(SaltOffset)) begin
-            key_q[slot_index][slot_offset[4:2]] <= reg_req.wdata;
+            key_q[slot_index][slot_offset[4:2]] <=
+                (key_q[slot_index][slot_offset[4:2]] & ~write_mask) | (reg_req.wdata & write_mask);
           end else if (slot_offset == 6'(SaltOffset)) begin
-            salt_q[slot_index] <= reg_req.wdata;
+            salt_q[slot_index] <= (salt_q[slot_index] & ~write_mask) | (reg_req.wdata & write_mask);
           end else if (slot_offset == 6'(LoadOffset)) begin
-            commit_q[slot_index] <= reg_req.wdata[0] && !refused;
+            commit_q[slot_index] <= reg_req.strb[0] && reg_req.wdata[0] && !refused;
           end
-        end else begin
+        end else if (reg_req.strb[0]) begin
           case (reg_req.addr)
             AddrCtrl:         tx_slot_q <= reg_req.wdata[0];
             AddrIrqStatus:    irq_status_q <= (irq_status_q & ~reg_req.wdata[IrqBits-1:0]) | irq_set;

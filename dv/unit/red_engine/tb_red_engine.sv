@@ -343,7 +343,7 @@ module tb_red_engine;
   // Register access
   task automatic reg_write(input logic [13:0] addr, input logic [31:0] data);
     @(negedge clk);
-    reg_req <= '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data};
+    reg_req <= '{valid: 1'b1, write: 1'b1, addr: addr, wdata: data, strb: 4'hF};
     @(negedge clk);
     reg_req <= '0;
     while (!reg_rsp.valid) @(negedge clk);
@@ -353,7 +353,7 @@ module tb_red_engine;
   task automatic reg_read(input logic [13:0] addr, output logic [31:0] data,
                           input bit expect_error = 0);
     @(negedge clk);
-    reg_req <= '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0};
+    reg_req <= '{valid: 1'b1, write: 1'b0, addr: addr, wdata: '0, strb: 4'h0};
     @(negedge clk);
     reg_req <= '0;
     while (!reg_rsp.valid) @(negedge clk);

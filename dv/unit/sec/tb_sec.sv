@@ -212,7 +212,7 @@ module tb_sec;
   task automatic reg_access(input bit write, input logic [13:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata);
     @(negedge clk);
-    reg_req = '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
+    reg_req = '{valid: 1'b1, write: write, addr: addr, wdata: wdata, strb: write ? 4'hF : 4'h0};
     @(negedge clk);
     reg_req = '0;
     while (!reg_rsp.valid) @(negedge clk);
@@ -228,7 +228,7 @@ module tb_sec;
     base = AddrSlotBase + 14'(index * 'h40);
     reg_read(base + 14'h24, value_before);
     @(negedge clk);
-    reg_req = '{valid: 1'b1, write: 1'b1, addr: base + 14'h24, wdata: 32'h1};
+    reg_req = '{valid: 1'b1, write: 1'b1, addr: base + 14'h24, wdata: 32'h1, strb: 4'hF};
     @(negedge clk);
     reg_req = '0;
     while (!reg_rsp.valid) @(negedge clk);
