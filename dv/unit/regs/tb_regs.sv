@@ -2,6 +2,7 @@
 
 module tb_regs;
   import lmg_pkg::*;
+  import lmg_sec_pkg::*;
 
   // The security build decodes every window
   localparam lmg_cfg_t Cfg = LmgCfgSec;
@@ -33,6 +34,40 @@ module tb_regs;
   localparam logic [15:0] SecBase = 16'h8000;
   localparam int unsigned NumRw = 8;
   localparam logic [31:0] EventMask = 32'((64'd1 << NumPortEvents) - 1);
+  localparam int unsigned WindowAccesses = 1500;
+
+  // Reduction window offsets
+  localparam logic [13:0] RedCtrl = 14'h000;
+  localparam logic [13:0] RedPortMask = 14'h004;
+  localparam logic [13:0] RedInject = 14'h008;
+  localparam logic [13:0] RedResults = 14'h020;
+  localparam logic [13:0] RedIrqStatus = 14'h024;
+  localparam logic [13:0] RedIrqEnable = 14'h028;
+  localparam logic [13:0] RedCntClear = 14'h02C;
+  localparam logic [13:0] RedCtxBase = 14'h2000;
+  localparam int unsigned NumCtx = Cfg.NumContexts;
+
+  // Security window offsets
+  localparam logic [13:0] SecCtrl = 14'h000;
+  localparam logic [13:0] SecTagErrors = 14'h008;
+  localparam logic [13:0] SecIrqStatus = 14'h00C;
+  localparam logic [13:0] SecIrqEnable = 14'h010;
+  localparam logic [13:0] SecCounterClear = 14'h014;
+  localparam logic [13:0] SecSlotBase = 14'h100;
+  localparam logic [13:0] SecSaltOffset = 14'h020;
+  localparam logic [13:0] SecLoadOffset = 14'h024;
+
+  // Kinds of writable window registers, for the strobe coverage count
+  typedef enum int unsigned {
+    KindRedControl,
+    KindRedContext,
+    KindRedSlots,
+    KindSecControl,
+    KindSecKey,
+    KindSecSalt,
+    KindSecLoad,
+    NumKinds
+  } window_kind_e;
 
   logic                                     clk;
   logic                                     rst_n;
@@ -58,6 +93,41 @@ module tb_regs;
   lmg_reg_rsp_t     [NumPorts-1:0]          sec_reg_rsp;
   logic             [NumPorts-1:0]          sec_irq;
   logic                                     irq;
+
+  // Window answers come from the models or, with real_windows set, from the register files
+  bit                                       real_windows;
+  lmg_reg_rsp_t                             red_model_rsp;
+  lmg_reg_rsp_t     [NumPorts-1:0]          sec_model_rsp;
+  lmg_reg_req_t                             red_unit_req;
+  lmg_reg_rsp_t                             red_unit_rsp;
+  lmg_reg_req_t     [NumPorts-1:0]          sec_unit_req;
+  lmg_reg_rsp_t     [NumPorts-1:0]          sec_unit_rsp;
+
+  // Reduction register file signals
+  logic                                     red_enable;
+  logic [NumPorts-1:0]                      red_port_mask;
+  logic                                     inject_armed;
+  logic [1:0]                               inject_stage;
+  logic [5:0]                               inject_lane;
+  logic [NumCtx-1:0]                        ctx_enable;
+  lmg_fmt_e [NumCtx-1:0]                    ctx_fmt;
+  lmg_op_e [NumCtx-1:0]                     ctx_op;
+  logic [NumCtx-1:0][2:0]                   ctx_ranks;
+  logic [NumCtx-1:0][MaxRanks-1:0][RankBits-1:0] ctx_port;
+  logic [NumCtx-1:0][NumPorts-1:0][7:0]     slot_base;
+  logic [NumCtx-1:0][NumPorts-1:0][8:0]     slot_count;
+  logic                                     clear_valid;
+  logic [ContextBits-1:0]                   clear_context;
+  logic                                     red_unit_irq;
+  logic                                     red_result_event;
+
+  // Security register file signals
+  logic [NumPorts-1:0]                      sec_tag_error;
+  logic [NumPorts-1:0]                      sec_tx_slot;
+  logic [NumPorts-1:0][NumKeySlots-1:0]     sec_commit;
+  logic [NumPorts-1:0][NumKeySlots-1:0][KeyBits-1:0] sec_key;
+  logic [NumPorts-1:0][NumKeySlots-1:0][SaltBits-1:0] sec_salt;
+  logic [NumPorts-1:0]                      sec_unit_irq;
 
   lmg_apb_bridge u_bridge (
     .pclk      (pclk),
@@ -101,6 +171,71 @@ module tb_regs;
     .irq        (irq)
   );
 
+  // Register files of the windows
+  always_comb begin
+    red_unit_req       = red_reg_req;
+    red_unit_req.valid = red_reg_req.valid && real_windows;
+    red_reg_rsp        = real_windows ? red_unit_rsp : red_model_rsp;
+    for (int p = 0; p < NumPorts; p++) begin
+      sec_unit_req[p]       = sec_reg_req[p];
+      sec_unit_req[p].valid = sec_reg_req[p].valid && real_windows;
+      sec_reg_rsp[p]        = real_windows ? sec_unit_rsp[p] : sec_model_rsp[p];
+    end
+  end
+
+  lmg_red_regs #(
+    .Cfg(Cfg)
+  ) u_red_regs (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .reg_req       (red_unit_req),
+    .reg_rsp       (red_unit_rsp),
+    .irq           (red_unit_irq),
+    .red_enable    (red_enable),
+    .port_mask     (red_port_mask),
+    .inject_armed  (inject_armed),
+    .inject_stage  (inject_stage),
+    .inject_lane   (inject_lane),
+    .inject_taken  (1'b0),
+    .ctx_enable    (ctx_enable),
+    .ctx_fmt       (ctx_fmt),
+    .ctx_op        (ctx_op),
+    .ctx_ranks     (ctx_ranks),
+    .ctx_port      (ctx_port),
+    .slot_base     (slot_base),
+    .slot_count    (slot_count),
+    .clear_valid   (clear_valid),
+    .clear_context (clear_context),
+    .issue_chunk   ('0),
+    .discard_count ('0),
+    .checksum_count('0),
+    .residue_event (1'b0),
+    .poisoned_event(1'b0),
+    .result_event  (red_result_event)
+  );
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_sec
+    lmg_sec_regs u_sec_regs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .reg_req     (sec_unit_req[p]),
+      .reg_rsp     (sec_unit_rsp[p]),
+      .reinit      (1'b0),
+      .key_valid   ('0),
+      .key_pending ('0),
+      .key_busy    (1'b0),
+      .key_loaded  (1'b0),
+      .tx_free     ('0),
+      .load_allowed('1),
+      .tag_error   (sec_tag_error[p]),
+      .tx_slot     (sec_tx_slot[p]),
+      .commit      (sec_commit[p]),
+      .key         (sec_key[p]),
+      .salt        (sec_salt[p]),
+      .irq         (sec_unit_irq[p])
+    );
+  end
+
   // Core clock period 4, APB clock period 6
   initial clk = 1'b0;
   always #2 clk = ~clk;
@@ -143,31 +278,31 @@ module tb_regs;
   endfunction
 
   always @(posedge clk) begin
-    red_reg_rsp <= '0;
-    if (red_reg_req.valid) begin
+    red_model_rsp <= '0;
+    if (red_reg_req.valid && !real_windows) begin
       if (red_delay != 0) $fatal(1, "tb_regs: reduction request while one is open");
       red_seen.push_back('{red_reg_req.write, red_reg_req.addr, red_reg_req.wdata});
       red_addr_q <= red_reg_req.addr;
       red_delay  <= 1 + $urandom_range(0, 3);
     end else if (red_delay == 1) begin
-      red_reg_rsp.valid <= 1'b1;
-      red_reg_rsp.error <= window_error(red_addr_q);
-      red_reg_rsp.rdata <= red_answer(red_addr_q);
+      red_model_rsp.valid <= 1'b1;
+      red_model_rsp.error <= window_error(red_addr_q);
+      red_model_rsp.rdata <= red_answer(red_addr_q);
       red_delay         <= 0;
     end else if (red_delay != 0) begin
       red_delay <= red_delay - 1;
     end
     for (int p = 0; p < NumPorts; p++) begin
-      sec_reg_rsp[p] <= '0;
-      if (sec_reg_req[p].valid) begin
+      sec_model_rsp[p] <= '0;
+      if (sec_reg_req[p].valid && !real_windows) begin
         if (sec_delay[p] != 0) $fatal(1, "tb_regs: security request while one is open");
         sec_seen[p].push_back('{sec_reg_req[p].write, sec_reg_req[p].addr, sec_reg_req[p].wdata});
         sec_addr_q[p] <= sec_reg_req[p].addr;
         sec_delay[p]  <= 1 + $urandom_range(0, 3);
       end else if (sec_delay[p] == 1) begin
-        sec_reg_rsp[p].valid <= 1'b1;
-        sec_reg_rsp[p].error <= window_error(sec_addr_q[p]);
-        sec_reg_rsp[p].rdata <= sec_answer(p, sec_addr_q[p]);
+        sec_model_rsp[p].valid <= 1'b1;
+        sec_model_rsp[p].error <= window_error(sec_addr_q[p]);
+        sec_model_rsp[p].rdata <= sec_answer(p, sec_addr_q[p]);
         sec_delay[p]         <= 0;
       end else if (sec_delay[p] != 0) begin
         sec_delay[p] <= sec_delay[p] - 1;
@@ -212,6 +347,42 @@ module tb_regs;
         end
         event_seen[p] = event_seen[p] | NumPortEvents'(port_events[p]);
         if (port_ctrl[p].retrain) retrain_pulses[p]++;
+      end
+    end
+  end
+
+  // Context clears and key loads seen at the register files
+  int unsigned            clear_count;
+  logic [ContextBits-1:0] clear_last;
+  logic [15:0]            cfg_at_clear;
+  logic [15:0]            cfg_after_clear;
+  bit                     clear_was_valid;
+  int unsigned            commit_count[NumPorts][NumKeySlots];
+
+  function automatic logic [15:0] ctx_cfg_word(int c);
+    logic [15:0] w;
+    w      = '0;
+    w[0]   = ctx_enable[c];
+    w[2:1] = 2'(ctx_fmt[c]);
+    w[4:3] = 2'(ctx_op[c]);
+    w[7:5] = ctx_ranks[c];
+    for (int r = 0; r < MaxRanks; r++) w[8+2*r+:2] = ctx_port[c][r];
+    return w;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (clear_was_valid) cfg_after_clear = ctx_cfg_word(int'(clear_last));
+      clear_was_valid = clear_valid;
+      if (clear_valid) begin
+        clear_count++;
+        clear_last   = clear_context;
+        cfg_at_clear = ctx_cfg_word(int'(clear_context));
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int k = 0; k < NumKeySlots; k++) begin
+          if (sec_commit[p][k]) commit_count[p][k]++;
+        end
       end
     end
   end
@@ -283,6 +454,8 @@ module tb_regs;
                                    32'h0040_000C, 32'h0000_0010, 32'h0000_0000,
                                    32'h0001_0000};
   logic [31:0] rw_value[NumPorts][NumRw];
+  int unsigned rw_zero_strobes[NumRw];
+  int unsigned rw_partial_strobes[NumRw];
   logic [31:0] scratch_value;
 
   // Port control outputs must follow the register model
@@ -314,6 +487,182 @@ module tb_regs;
     for (int l = 0; l < NumLanes; l++) w[16+4*l+:4] = s.lane_skew[l];
     return w;
   endfunction
+
+  function automatic logic [31:0] byte_mask(logic [3:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  // Models of the writable registers of the reduction and security windows
+  logic [31:0] red_model[logic [13:0]];
+  logic [31:0] sec_model[NumPorts][logic [13:0]];
+  int unsigned zero_strobe_writes[NumKinds];
+  int unsigned partial_strobe_writes[NumKinds];
+
+  function automatic logic [31:0] red_writable(logic [13:0] offset);
+    if (offset >= RedCtxBase) begin
+      if (offset[4:2] == 3'd0) return 32'h0000_FFFF;
+      if (offset[4:2] <= 3'(NumPorts)) return 32'h01FF_00FF;
+      return '0;
+    end
+    case (offset)
+      RedCtrl:      return 32'h0000_0001;
+      RedPortMask:  return 32'h0000_000F;
+      RedInject:    return 32'h8000_033F;
+      RedIrqEnable: return 32'h0000_001F;
+      default:      return '0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] red_value(logic [13:0] offset);
+    if (red_model.exists(offset)) return red_model[offset];
+    return (offset == RedPortMask) ? 32'h0000_000F : 32'h0;
+  endfunction
+
+  function automatic logic [31:0] sec_value(int port, logic [13:0] offset);
+    if (sec_model[port].exists(offset)) return sec_model[port][offset];
+    return '0;
+  endfunction
+
+  function automatic logic [13:0] ctx_offset(int context_index, int word);
+    return RedCtxBase + 14'(context_index * 'h20) + 14'(word * 4);
+  endfunction
+
+  function automatic logic [13:0] slot_offset(int slot, logic [13:0] offset);
+    return SecSlotBase + 14'(slot * 'h40) + offset;
+  endfunction
+
+  // Reduction control outputs and one context must follow the model
+  task automatic check_red_outputs(int context_index);
+    logic [31:0] inject;
+    logic [31:0] control;
+    logic [31:0] port_mask;
+    logic [31:0] config_word;
+    logic [31:0] slots;
+    inject      = red_value(RedInject);
+    control     = red_value(RedCtrl);
+    port_mask   = red_value(RedPortMask);
+    config_word = red_value(ctx_offset(context_index, 0));
+    if (red_enable !== control[0] || red_port_mask !== port_mask[3:0] ||
+        inject_armed !== inject[31] || inject_stage !== inject[9:8] ||
+        inject_lane !== inject[5:0]) begin
+      $fatal(1, "tb_regs: reduction control outputs differ from the written registers");
+    end
+    if (ctx_cfg_word(context_index) !== config_word[15:0]) begin
+      $fatal(1, "tb_regs: context %0d outputs %h, expected %h", context_index,
+             ctx_cfg_word(context_index), config_word[15:0]);
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      slots = red_value(ctx_offset(context_index, p + 1));
+      if (slot_base[context_index][p] !== slots[7:0] ||
+          slot_count[context_index][p] !== slots[24:16]) begin
+        $fatal(1, "tb_regs: context %0d port %0d slots %h %h, expected %h", context_index, p,
+               slot_base[context_index][p], slot_count[context_index][p], slots);
+      end
+    end
+  endtask
+
+  // Security outputs of one port must follow the model
+  task automatic check_sec_outputs(int port);
+    logic [31:0] word;
+    word = sec_value(port, SecCtrl);
+    if (sec_tx_slot[port] !== word[0]) begin
+      $fatal(1, "tb_regs: security port %0d tx_slot differs from CTRL", port);
+    end
+    for (int k = 0; k < NumKeySlots; k++) begin
+      if (sec_salt[port][k] !== sec_value(port, slot_offset(k, SecSaltOffset))) begin
+        $fatal(1, "tb_regs: security port %0d slot %0d salt %h, expected %h", port, k,
+               sec_salt[port][k], sec_value(port, slot_offset(k, SecSaltOffset)));
+      end
+      for (int w = 0; w < KeyWords; w++) begin
+        word = sec_value(port, slot_offset(k, 14'(4 * w)));
+        for (int b = 0; b < 4; b++) begin
+          if (sec_key[port][k][8*(4*w+b)+:8] !== word[8*(3-b)+:8]) begin
+            $fatal(1, "tb_regs: security port %0d slot %0d key word %0d differs from %h", port,
+                   k, w, word);
+          end
+        end
+      end
+    end
+  endtask
+
+  // Count the strobe patterns that each kind of register has seen
+  task automatic count_strobes(window_kind_e kind, logic [3:0] strb);
+    if (strb == 4'h0) zero_strobe_writes[kind]++;
+    else if (strb != 4'hF) partial_strobe_writes[kind]++;
+  endtask
+
+  // Write one reduction register and check it against the model
+  task automatic red_write(window_kind_e kind, logic [13:0] offset, logic [31:0] wdata,
+                           logic [3:0] strb);
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] mask;
+    int unsigned clears;
+    int unsigned context_index;
+    bit          expect_clear;
+    old_value     = red_value(offset);
+    mask          = red_writable(offset) & byte_mask(strb);
+    new_value     = (old_value & ~mask) | (wdata & mask);
+    context_index = int'(offset[12:5]);
+    expect_clear  = kind == KindRedContext && strb[0] && !(wdata[0] && old_value[0]);
+    clears        = clear_count;
+    count_strobes(kind, strb);
+    write_reg(RedBase + 16'(offset), wdata, strb);
+    red_model[offset] = new_value;
+    if (clear_count != clears + (expect_clear ? 1 : 0)) begin
+      $fatal(1, "tb_regs: write of %h with strobes %b to %h gave %0d clears, expected %0d",
+             wdata, strb, offset, clear_count - clears, expect_clear);
+    end
+    if (expect_clear) begin
+      if (clear_last != ContextBits'(context_index)) begin
+        $fatal(1, "tb_regs: clear of context %0d for a write to context %0d", clear_last,
+               context_index);
+      end
+      if (cfg_at_clear !== old_value[15:0] || cfg_after_clear !== new_value[15:0]) begin
+        $fatal(1, "tb_regs: context %0d reads %h in its clear cycle and %h after, expected %h %h",
+               context_index, cfg_at_clear, cfg_after_clear, old_value[15:0], new_value[15:0]);
+      end
+    end
+    expect_reg(RedBase + 16'(offset), new_value, "reduction register after a strobed write");
+    check_red_outputs(kind == KindRedControl ? 0 : context_index);
+  endtask
+
+  // Write one security register and check it against the model
+  task automatic sec_write(window_kind_e kind, int port, logic [13:0] offset,
+                           logic [31:0] wdata, logic [3:0] strb);
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] mask;
+    logic [15:0] addr;
+    int unsigned slot;
+    int unsigned loads;
+    addr = SecBase + 16'(port) * 16'h1000 + 16'(offset);
+    slot = int'(offset[7:6]);
+    count_strobes(kind, strb);
+    if (kind == KindSecLoad) begin
+      loads = commit_count[port][slot];
+      write_reg(addr, wdata, strb);
+      if (commit_count[port][slot] != loads + ((strb[0] && wdata[0]) ? 1 : 0)) begin
+        $fatal(1, "tb_regs: LOAD of port %0d slot %0d with %h strobes %b gave %0d loads", port,
+               slot, wdata, strb, commit_count[port][slot] - loads);
+      end
+      return;
+    end
+    old_value = sec_value(port, offset);
+    case (kind)
+      KindSecControl: mask = (offset == SecCtrl) ? 32'h1 : 32'h7;
+      default:        mask = 32'hFFFF_FFFF;
+    endcase
+    mask      = mask & byte_mask(strb);
+    new_value = (old_value & ~mask) | (wdata & mask);
+    write_reg(addr, wdata, strb);
+    sec_model[port][offset] = new_value;
+    expect_reg(addr, kind == KindSecKey ? 32'h0 : new_value,
+               "security register after a strobed write");
+    check_sec_outputs(port);
+  endtask
 
   // Core reset pulse, with the APB side left running
   task automatic core_reset();
@@ -347,6 +696,9 @@ module tb_regs;
     events_on     = 1'b0;
     collide_on    = 1'b0;
     event_percent = 0;
+    real_windows  = 1'b0;
+    red_result_event = 1'b0;
+    sec_tag_error = '0;
     rst_n         = 1'b0;
     presetn       = 1'b0;
     repeat (4) @(posedge clk);
@@ -369,7 +721,7 @@ module tb_regs;
     $display("tb_regs: scratch with byte strobes");
     for (int i = 0; i < 24; i++) begin
       wdata = $urandom();
-      strb  = 4'($urandom_range(0, 15));
+      strb  = (i == 0) ? 4'h0 : 4'($urandom_range(0, 15));
       write_reg(AddrScratch, wdata, strb);
       for (int b = 0; b < 4; b++) begin
         if (strb[b]) scratch_value[8*b+:8] = wdata[8*b+:8];
@@ -390,10 +742,19 @@ module tb_regs;
         r = 0;
         wdata[3] = 1'b1;
       end
+      strb = ($urandom_range(0, 1) == 0) ? 4'hF : 4'($urandom_range(0, 15));
+      if (i < NumPorts * NumRw) begin
+        p    = i / NumRw;
+        r    = i % NumRw;
+        strb = 4'h0;
+      end
+      if (strb == 4'h0) rw_zero_strobes[r]++;
+      else if (strb != 4'hF) rw_partial_strobes[r]++;
       pulses = retrain_pulses[p];
-      write_reg(port_addr(p, rw_offset[r]), wdata);
-      rw_value[p][r] = wdata & rw_mask[r];
-      if (retrain_pulses[p] != pulses + ((r == 0 && wdata[3]) ? 1 : 0)) begin
+      write_reg(port_addr(p, rw_offset[r]), wdata, strb);
+      rw_value[p][r] = (rw_value[p][r] & ~(rw_mask[r] & byte_mask(strb))) |
+                       (wdata & rw_mask[r] & byte_mask(strb));
+      if (retrain_pulses[p] != pulses + ((r == 0 && strb[0] && wdata[3]) ? 1 : 0)) begin
         $fatal(1, "tb_regs: port %0d retrain pulsed %0d times for a write of %h to offset %h", p,
                retrain_pulses[p] - pulses, wdata, rw_offset[r]);
       end
@@ -402,6 +763,12 @@ module tb_regs;
       if (rdata !== rw_value[p][r]) begin
         $fatal(1, "tb_regs: port %0d offset %h reads %h, expected %h", p, rw_offset[r], rdata,
                rw_value[p][r]);
+      end
+    end
+    for (int r = 0; r < NumRw; r++) begin
+      if (rw_zero_strobes[r] == 0 || rw_partial_strobes[r] == 0) begin
+        $fatal(1, "tb_regs: port offset %h saw %0d writes without strobes and %0d partial", 
+               rw_offset[r], rw_zero_strobes[r], rw_partial_strobes[r]);
       end
     end
 
@@ -526,6 +893,39 @@ module tb_regs;
       expect_reg(port_addr(p, PortCounterClear), 32'h0, "COUNTER_CLEAR");
     end
 
+    // Strobes on the write-1-to-clear and trigger registers of the ports
+    $display("tb_regs: IRQ_STATUS and COUNTER_CLEAR byte strobes");
+    event_percent = 40;
+    events_on = 1'b1;
+    repeat (50) @(posedge clk);
+    @(negedge clk);
+    events_on = 1'b0;
+    repeat (2) @(posedge clk);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (event_seen[p][NumPortEvents-1:16] == '0 || event_seen[p][7:0] == '0) begin
+        $fatal(1, "tb_regs: port %0d status %h does not reach bytes 0 and 2", p, event_seen[p]);
+      end
+      for (int k = 0; k < 3; k++) begin
+        strb = (k == 0) ? 4'h0 : (k == 1) ? 4'b1110 : 4'b0011;
+        write_reg(port_addr(p, PortIrqStatus), EventMask, strb);
+        event_seen[p] = event_seen[p] & ~NumPortEvents'(byte_mask(strb));
+        expect_reg(port_addr(p, PortIrqStatus), 32'(event_seen[p]), "IRQ_STATUS after a strobed clear");
+      end
+      for (int k = 0; k < 2; k++) begin
+        write_reg(port_addr(p, PortCounterClear), 32'hFFFF_FFFF, (k == 0) ? 4'h0 : 4'b1110);
+        for (int f = 0; f < NumPortEvents; f++) begin
+          expect_reg(port_addr(p, PortCounterBase + 10'(4 * f)), 32'(event_count[p][f]),
+                     "counter after a COUNTER_CLEAR without byte 0");
+        end
+      end
+      write_reg(port_addr(p, PortIrqStatus), EventMask, 4'b0100);
+      event_seen[p] = '0;
+      expect_reg(port_addr(p, PortIrqStatus), 32'h0, "IRQ_STATUS after clearing");
+      write_reg(port_addr(p, PortCounterClear), 32'h1, 4'b0001);
+      for (int f = 0; f < NumPortEvents; f++) event_count[p][f] = 0;
+      expect_reg(port_addr(p, PortCounterBase), 32'h0, "counter after COUNTER_CLEAR");
+    end
+
     // Reduction and security windows
     $display("tb_regs: unit windows");
     for (int i = 0; i < 200; i++) begin
@@ -574,6 +974,100 @@ module tb_regs;
         $fatal(1, "tb_regs: read of %h returned %h, expected %h", addr, rdata, expected);
       end
     end
+
+    // Register files of the windows, every writable register with random strobes
+    $display("tb_regs: reduction and security register files with byte strobes");
+    real_windows = 1'b1;
+    expect_reg(RedBase + 16'(RedPortMask), 32'h0000_000F, "PORT_MASK reset value");
+    for (int i = 0; i < WindowAccesses; i++) begin
+      window_kind_e kind;
+      int unsigned  p;
+      logic [13:0]  offset;
+      kind  = window_kind_e'($urandom_range(0, NumKinds - 1));
+      p     = $urandom_range(0, NumPorts - 1);
+      wdata = $urandom();
+      strb  = (i % 8 == 0) ? 4'h0 : 4'($urandom_range(0, 15));
+      case (kind)
+        KindRedControl: begin
+          case ($urandom_range(0, 3))
+            0:       offset = RedCtrl;
+            1:       offset = RedPortMask;
+            2:       offset = RedInject;
+            default: offset = RedIrqEnable;
+          endcase
+        end
+        KindRedContext: offset = ctx_offset($urandom_range(0, NumCtx - 1), 0);
+        KindRedSlots: begin
+          offset = ctx_offset($urandom_range(0, NumCtx - 1), $urandom_range(1, NumPorts));
+        end
+        KindSecControl: offset = ($urandom_range(0, 1) == 0) ? SecCtrl : SecIrqEnable;
+        KindSecKey:     offset = slot_offset($urandom_range(0, NumKeySlots - 1),
+                                             14'(4 * $urandom_range(0, KeyWords - 1)));
+        KindSecSalt:    offset = slot_offset($urandom_range(0, NumKeySlots - 1), SecSaltOffset);
+        default:        offset = slot_offset($urandom_range(0, NumKeySlots - 1), SecLoadOffset);
+      endcase
+
+      // Reuse a few contexts so that enables meet enabled contexts
+      if ((kind == KindRedContext || kind == KindRedSlots) && $urandom_range(0, 1) == 0) begin
+        offset[12:5] = 8'($urandom_range(0, 3));
+      end
+      if (kind <= KindRedSlots) red_write(kind, offset, wdata, strb);
+      else sec_write(kind, p, offset, wdata, strb);
+    end
+    for (int k = 0; k < NumKinds; k++) begin
+      if (zero_strobe_writes[k] == 0 || partial_strobe_writes[k] == 0) begin
+        $fatal(1, "tb_regs: %s saw %0d writes without strobes and %0d partial",
+               window_kind_e'(k), zero_strobe_writes[k], partial_strobe_writes[k]);
+      end
+    end
+    $display("tb_regs: %0d context clears", clear_count);
+
+    // Write-1-to-clear and counter clear of the reduction window
+    $display("tb_regs: reduction IRQ_STATUS and CNT_CLEAR byte strobes");
+    @(negedge clk);
+    red_result_event = 1'b1;
+    repeat (5) @(negedge clk);
+    red_result_event = 1'b0;
+    expect_reg(RedBase + 16'(RedResults), 32'd5, "RESULTS");
+    wdata = red_value(RedIrqEnable);
+    if (red_unit_irq !== wdata[4]) $fatal(1, "tb_regs: reduction irq differs from its enable");
+    for (int k = 0; k < 2; k++) begin
+      write_reg(RedBase + 16'(RedIrqStatus), 32'h1F, (k == 0) ? 4'h0 : 4'b1110);
+      expect_reg(RedBase + 16'(RedIrqStatus), 32'h10, "IRQ_STATUS after a clear without byte 0");
+      write_reg(RedBase + 16'(RedCntClear), 32'h1, (k == 0) ? 4'h0 : 4'b1110);
+      expect_reg(RedBase + 16'(RedResults), 32'd5, "RESULTS after a clear without byte 0");
+    end
+    write_reg(RedBase + 16'(RedIrqStatus), 32'h1F, 4'b0001);
+    expect_reg(RedBase + 16'(RedIrqStatus), 32'h0, "IRQ_STATUS after clearing");
+    write_reg(RedBase + 16'(RedCntClear), 32'h1, 4'b0001);
+    expect_reg(RedBase + 16'(RedResults), 32'h0, "RESULTS after CNT_CLEAR");
+
+    // Write-1-to-clear and counter clear of the security windows
+    $display("tb_regs: security IRQ_STATUS and COUNTER_CLEAR byte strobes");
+    for (int p = 0; p < NumPorts; p++) begin
+      logic [15:0] base;
+      base = SecBase + 16'(p) * 16'h1000;
+      @(negedge clk);
+      sec_tag_error[p] = 1'b1;
+      repeat (3) @(negedge clk);
+      sec_tag_error[p] = 1'b0;
+      expect_reg(base + 16'(SecTagErrors), 32'd3, "TAG_ERRORS");
+      wdata = sec_value(p, SecIrqEnable);
+      if (sec_unit_irq[p] !== wdata[0]) begin
+        $fatal(1, "tb_regs: security port %0d irq differs from its enable", p);
+      end
+      for (int k = 0; k < 2; k++) begin
+        write_reg(base + 16'(SecIrqStatus), 32'h7, (k == 0) ? 4'h0 : 4'b1110);
+        expect_reg(base + 16'(SecIrqStatus), 32'h1, "IRQ_STATUS after a clear without byte 0");
+        write_reg(base + 16'(SecCounterClear), 32'h1, (k == 0) ? 4'h0 : 4'b1110);
+        expect_reg(base + 16'(SecTagErrors), 32'd3, "TAG_ERRORS after a clear without byte 0");
+      end
+      write_reg(base + 16'(SecIrqStatus), 32'h7, 4'b0001);
+      expect_reg(base + 16'(SecIrqStatus), 32'h0, "IRQ_STATUS after clearing");
+      write_reg(base + 16'(SecCounterClear), 32'h1, 4'b0001);
+      expect_reg(base + 16'(SecTagErrors), 32'h0, "TAG_ERRORS after COUNTER_CLEAR");
+    end
+    real_windows = 1'b0;
 
     // Unmapped addresses and read-only registers
     $display("tb_regs: unmapped addresses and read-only registers");
