@@ -836,6 +836,13 @@ read-only registers are ignored and complete without error.
 Counters are 32 bits and saturate. Reserved bits read as zero. The C header
 ``include/lmg_regs.h`` gives the same map.
 
+Every write honors PSTRB in every block. A write changes only the bytes whose strobe is set.
+A write-1-to-clear bit, a trigger bit (``PORT_CTRL.retrain``, ``COUNTER_CLEAR``,
+``CNT_CLEAR``, ``LOAD``) and the arm bit of ``INJECT`` act only when the byte that holds them
+is strobed. A write to ``CTX_CFG`` enables or disables its context, and so sets its next chunk
+to 0, only when byte 0 is strobed. A write with PSTRB zero completes without error and changes
+nothing.
+
 Address map
 ~~~~~~~~~~~
 

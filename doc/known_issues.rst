@@ -155,10 +155,6 @@ Weaknesses found by reasoning or probes
 * Mutant M053 is waived: after a re-initialization it starts a transmit slot's count of later
   flits at all ones, which no port shows because the count is read only after a flit under the
   slot has cleared it. eqy cannot prove it, because the register itself differs.
-* The interface specification does not say what PSTRB does. The register block applies it to
-  every byte of ``SCRATCH`` and to byte 0 of ``PORT_CTRL``, and writes every other register
-  whole whatever PSTRB holds, where APB4 would leave the unselected bytes alone. ``tb_regs``
-  checks strobes on those two registers only.
 * ``corner_residue_last`` cannot place an APB write on one core cycle, so it looks for the
   window of its second error by arming ``INJECT`` again 0 to 42 cycles after the last operand
   leaves A, one attempt per context. At seeds 1 to 3 the sixth attempt (30 cycles) hit. If the

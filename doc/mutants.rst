@@ -514,8 +514,9 @@ Second draw
 The second draw (``d2``, 12 rows, 6 control and 6 datapath) covers the reduction context,
 gate, output and register units, whose test is ``tb_red_engine``, and the tile register block
 with its APB bridge, whose test is ``tb_regs``. ``tb_regs`` drives the bridge and ``lmg_regs``
-over APB, with the APB clock at a different period from the core clock and with models of the reduction and security
-windows, and checks the register map, reset values, the byte strobes of SCRATCH and PORT_CTRL, control outputs, event
+over APB, with the APB clock at a different period from the core clock, first with models of the reduction and security
+windows and then with their register files, and checks the register map, reset values, the byte strobes of every
+writable register, control outputs, event
 counters, interrupts, unit windows, unmapped addresses and both resets against the interface
 specification. As above, every fault below is a deliberate test bug, planted only in its own
 copy.

@@ -93,16 +93,16 @@ Verification and results
 check error or, for INT32 sum, when the result checksum differs from the contributor
 checksum sum. The outcome of each beat is decided in one cycle.
 
-============================================== ============================================
+============================================== =============================================
 Beat                                           Action
-============================================== ============================================
+============================================== =============================================
 Issued before the last rewind, or its context  Dropped
 is disabled
 First failure of the chunk                     Rewind, the chunk is executed again
 Result register still full                     Rewind, nothing counted
 Passes, or fails for the second time           Slots released, result registered, poison set
                                                on a second failure or a poisoned operand
-============================================== ============================================
+============================================== =============================================
 
 A rewind drops every beat in flight and sets the issue pointers of every context back to its
 oldest unreleased chunk, so chunk order is kept per context. A small queue of one bit per beat
@@ -163,3 +163,52 @@ Build and run it as follows::
      --x-assign unique -f dv/unit/red_engine/files.f --top-module tb_red_engine \
      -Mdir build/unit_red_engine
    build/unit_red_engine/Vtb_red_engine +verilator+rand+reset+2 +verilator+seed+1
+
+Storage kept in flops
+---------------------
+
+The context configuration in ``lmg_red_regs`` holds 84 bits for each of the 256 contexts, or
+21,504 flops. Each context has the 16 bits of ``CTX_CFG`` and, for each port, the 8-bit slot base
+and the 9-bit slot count of ``CTX_SLOTS``. The configuration stays in flops, because most of it
+is read for every context in every cycle.
+
+================================ ============ ========================================= ===============
+Field                            Bits/context Read by                                   Contexts/cycle
+================================ ============ ========================================= ===============
+Enable, rank count, rank ports   12           ``lmg_red_ctx_table`` (ready and members  256
+                                              of every context), arrival checks, gate
+Slot counts                      36           ``lmg_red_ctx_table`` (ring wrap of every 256 on a rewind
+                                              context on a rewind), arrival checks
+Format, operation                4            Arrival checks of the four ports, gate    up to 5
+Slot bases                       32           Staging address of each arrival, gate     up to 5
+================================ ============ ========================================= ===============
+
+Only the format, the operation and the slot bases (9,216 bits) are read by index. To move them
+behind ``lmg_ram_1p`` you would need five reads per cycle, so five copies written together, and
+one more cycle in the arrival check, because the context of a contribution is known only when
+its last granule arrives. That cycle moves the discard decision and the staging write, and the
+context clear would then have to meet each contribution one stage later. The saving is not worth
+that change.
+
+A context write is held for one cycle in ``lmg_red_regs`` before it reaches the table. The
+context clear and the new configuration come from that held write and take effect at the same
+clock edge, so no contribution is checked against a new configuration before its context is
+cleared. The register answer still comes one cycle after the request, and the held write is
+applied before the bridge can present its next request, which an assertion checks.
+
+Other flop arrays of more than 4,096 bits that are read one entry at a time are listed below.
+The ring pointers and counts of ``lmg_red_ctx_table`` (8,192 to 9,216 bits each) and the AES
+round keys of ``lmg_sec_keys`` (7,680 bits per port) are not in the list, because they are read
+for many entries in one cycle.
+
+==================== ======================= ================ ==========================================
+Module               Array                   Bits             Reason it stays in flops
+==================== ======================= ================ ==========================================
+``lmg_tx_queue``     ``entries_q``           8 x 1,033 per VC The head is read in the cycle after its
+                                             and port         push, and a push and a pop can fall in
+                                                              one cycle. A RAM read would add a cycle
+                                                              to the 14-cycle transmit latency.
+``lmg_deskew``       ``buffer_data``         4 x 8 x 256 per  Every lane writes one entry and reads
+                                             port             another at its own skew tap in every
+                                                              cycle, which a one-port RAM cannot do.
+==================== ======================= ================ ==========================================
