@@ -202,6 +202,12 @@ module lmg_apb_bridge
   assert property (@(posedge clk) disable iff (!rst_n)
     core_done |-> busy)
   else $error("lmg_apb_bridge: completion without a request");
+
+  // Present each request for one cycle, then wait for its answer, so that a register file may
+  // apply a write in the cycle after its request
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_req |=> !core_req && busy)
+  else $error("lmg_apb_bridge: request held for a second cycle");
 `endif
 
 endmodule

@@ -499,6 +499,7 @@ module tb_regs;
   logic [31:0] sec_model[NumPorts][logic [13:0]];
   int unsigned zero_strobe_writes[NumKinds];
   int unsigned partial_strobe_writes[NumKinds];
+  logic [13:0] red_control_offsets[4] = '{RedCtrl, RedPortMask, RedInject, RedIrqEnable};
 
   function automatic logic [31:0] red_writable(logic [13:0] offset);
     if (offset >= RedCtxBase) begin
@@ -979,6 +980,21 @@ module tb_regs;
     $display("tb_regs: reduction and security register files with byte strobes");
     real_windows = 1'b1;
     expect_reg(RedBase + 16'(RedPortMask), 32'h0000_000F, "PORT_MASK reset value");
+
+    // Write every kind of register once without strobes
+    foreach (red_control_offsets[k]) begin
+      red_write(KindRedControl, red_control_offsets[k], 32'hFFFF_FFFF, 4'h0);
+    end
+    for (int w = 0; w <= NumPorts; w++) begin
+      red_write(w == 0 ? KindRedContext : KindRedSlots, ctx_offset(w, w), $urandom(), 4'h0);
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      sec_write(KindSecControl, p, SecCtrl, 32'hFFFF_FFFF, 4'h0);
+      sec_write(KindSecControl, p, SecIrqEnable, 32'hFFFF_FFFF, 4'h0);
+      sec_write(KindSecKey, p, slot_offset(p, 14'(4 * p)), $urandom(), 4'h0);
+      sec_write(KindSecSalt, p, slot_offset(p, SecSaltOffset), $urandom(), 4'h0);
+      sec_write(KindSecLoad, p, slot_offset(p, SecLoadOffset), 32'h1, 4'h0);
+    end
     for (int i = 0; i < WindowAccesses; i++) begin
       window_kind_e kind;
       int unsigned  p;
@@ -988,14 +1004,7 @@ module tb_regs;
       wdata = $urandom();
       strb  = (i % 8 == 0) ? 4'h0 : 4'($urandom_range(0, 15));
       case (kind)
-        KindRedControl: begin
-          case ($urandom_range(0, 3))
-            0:       offset = RedCtrl;
-            1:       offset = RedPortMask;
-            2:       offset = RedInject;
-            default: offset = RedIrqEnable;
-          endcase
-        end
+        KindRedControl: offset = red_control_offsets[$urandom_range(0, 3)];
         KindRedContext: offset = ctx_offset($urandom_range(0, NumCtx - 1), 0);
         KindRedSlots: begin
           offset = ctx_offset($urandom_range(0, NumCtx - 1), $urandom_range(1, NumPorts));
