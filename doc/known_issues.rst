@@ -30,8 +30,9 @@ Features not built yet
   timed with leaf models). The worst path runs from a context clear of the register block
   through ``lmg_red_ctx`` into its discard counter, and ``lmg_red_ctx_table``, ``lmg_tx_pack``
   and ``lmg_rx_order`` also miss by 73.3, 41.3 and 33.7 ps on boundary paths. These paths have
-  not been fixed. The run predates the replay unit's RAM read change and the receive ordering
-  clean-ups. The one-run synthesis (``make synth-lmg_tile``) was stopped in technology mapping
+  not been fixed. The run predates the replay unit's RAM read change, the receive ordering
+  clean-ups and the context write of ``lmg_red_regs``, which now drives the context clear from
+  a register. The one-run synthesis (``make synth-lmg_tile``) was stopped in technology mapping
   at 9.3 GB after 49 minutes. Of the units,
   ``lmg_tx_pack``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker, ``lmg_phy_adapt`` and
   ``lmg_red_out`` meet setup at both corners after synthesis (``make synth-UNIT``), and so do
