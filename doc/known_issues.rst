@@ -30,8 +30,9 @@ Features not built yet
   timed with leaf models). The worst path runs from a context clear of the register block
   through ``lmg_red_ctx`` into its discard counter, and ``lmg_red_ctx_table``, ``lmg_tx_pack``
   and ``lmg_rx_order`` also miss by 73.3, 41.3 and 33.7 ps on boundary paths. These paths have
-  not been fixed. The run predates the replay unit's RAM read change and the receive ordering
-  clean-ups. The one-run synthesis (``make synth-lmg_tile``) was stopped in technology mapping
+  not been fixed. The run predates the replay unit's RAM read change, the receive ordering
+  clean-ups and the context write of ``lmg_red_regs``, which now drives the context clear from
+  a register. The one-run synthesis (``make synth-lmg_tile``) was stopped in technology mapping
   at 9.3 GB after 49 minutes. Of the units,
   ``lmg_tx_pack``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker, ``lmg_phy_adapt`` and
   ``lmg_red_out`` meet setup at both corners after synthesis (``make synth-UNIT``), and so do
@@ -155,10 +156,6 @@ Weaknesses found by reasoning or probes
 * Mutant M053 is waived: after a re-initialization it starts a transmit slot's count of later
   flits at all ones, which no port shows because the count is read only after a flit under the
   slot has cleared it. eqy cannot prove it, because the register itself differs.
-* The interface specification does not say what PSTRB does. The register block applies it to
-  every byte of ``SCRATCH`` and to byte 0 of ``PORT_CTRL``, and writes every other register
-  whole whatever PSTRB holds, where APB4 would leave the unselected bytes alone. ``tb_regs``
-  checks strobes on those two registers only.
 * ``corner_residue_last`` cannot place an APB write on one core cycle, so it looks for the
   window of its second error by arming ``INJECT`` again 0 to 42 cycles after the last operand
   leaves A, one attempt per context. At seeds 1 to 3 the sixth attempt (30 cycles) hit. If the
