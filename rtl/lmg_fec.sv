@@ -209,16 +209,19 @@ module lmg_fec
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        out_valid <= 1'b0;
+        out_valid  <= 1'b0;
+        out_second <= 1'b0;
       end else begin
         out_valid <= s1_valid;
+        if (s1_valid) begin
+          out_second <= s1_second;
+        end
       end
     end
 
     always_ff @(posedge clk) begin
       if (s1_valid) begin
-        out_second <= s1_second;
-        out_data   <= s1_data;
+        out_data <= s1_data;
         if (s1_second) begin
           for (int j = 0; j < NumCodewords; j++) begin
             out_data[ParityLsb+j*SymbolBits+:SymbolBits] <= carry[j].high ^ s1_remainder[j].high;

@@ -182,7 +182,9 @@ module lmg_red_out
     end else begin
       rewind       <= do_rewind;
       free_valid   <= accept;
-      free_context <= check_tag_q.context_id;
+      if (accept) begin
+        free_context <= check_tag_q.context_id;
+      end
       hold_valid_q <= accept || (hold_valid_q && !push);
     end
   end
