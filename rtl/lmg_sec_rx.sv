@@ -40,14 +40,11 @@ module lmg_sec_rx
   localparam int unsigned StoreDepth = 32;
   localparam int unsigned IndexBits = $clog2(StoreDepth);
   localparam int unsigned CountBits = IndexBits + 1;
+  localparam int unsigned BankDepth = StoreDepth / 2;
+  localparam int unsigned BankBits = IndexBits - 1;
+  localparam int unsigned StreamBits = $bits(lmg_sec_stream_t);
   localparam int unsigned Lookahead = StoreDepth + 10;
   localparam int unsigned DiffBits = 12;
-
-  typedef struct packed {
-    logic [ExtSeqBits-1:0] ext;
-    logic                  slot;
-    lmg_sec_stream_t       stream;
-  } entry_t;
 
   logic [ExtSeqBits-1:0]  release_ext_q;
   logic [ExtSeqBits-1:0]  release_ext_next;
@@ -57,7 +54,7 @@ module lmg_sec_rx
   logic [ExtSeqBits-1:0]  ahead;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [EpochBits-1:0]   epoch_q;
-  entry_t [StoreDepth-1:0] store_q;
+  logic   [StoreDepth-1:0] slot_q;
   logic   [IndexBits-1:0]  head_q;
   logic   [CountBits-1:0]  count_q;
   logic   [CountBits-1:0]  keep;
@@ -65,7 +62,7 @@ module lmg_sec_rx
   logic   [IndexBits-1:0]  avail_index;
   logic   [IndexBits-1:0]  push_index;
   logic   [CountBits-1:0]  avail_position;
-  entry_t                  present;
+  lmg_sec_stream_t         present;
   logic                    discard;
   logic                   check_q;
   logic                   check_slot_q;
@@ -96,6 +93,28 @@ module lmg_sec_rx
   logic                   ks_ready;
   logic                   ks_current;
 
+  // Stream banks and their read-ahead
+  logic                   want_read;
+  logic                   read_bank;
+  logic                   read_held;
+  logic                   push_bank;
+  logic                   defer_bank;
+  logic                   defer_capture;
+  logic                   defer_valid_q;
+  logic [IndexBits-1:0]   defer_index_q;
+  lmg_sec_stream_t        defer_stream_q;
+  logic [1:0]             held_valid_q;
+  logic [1:0][IndexBits-1:0] held_index_q;
+  logic                   source_bank_q;
+  logic                   read_valid_q;
+  logic [IndexBits-1:0]   read_index_q;
+  logic [1:0]             bank_read;
+  logic [1:0]             bank_req;
+  logic [1:0]             bank_we;
+  logic [1:0][BankBits-1:0] bank_addr;
+  lmg_sec_stream_t [1:0]  bank_wdata;
+  lmg_sec_stream_t [1:0]  bank_rdata;
+
   // A flit is under check in the cycle it is presented and in the verdict cycle after it. The
   // head of the store belongs to the release point, and every flit under check holds one entry
   // until it passes.
@@ -107,7 +126,7 @@ module lmg_sec_rx
   assign avail_position = CountBits'(check_q) + CountBits'(in_valid);
   assign avail_index    = head_q + IndexBits'(avail_position);
   assign avail_valid    = count_q > avail_position;
-  assign avail_slot     = store_q[avail_index].slot;
+  assign avail_slot     = slot_q[avail_index];
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
@@ -118,63 +137,146 @@ module lmg_sec_rx
   // Restart generation when the flit at read names another key slot than predicted. A flush
   // keeps the entries of the flits under check, because a failed flit comes back under the same
   // key and a presented one is checked in the next cycle.
-  assign mismatch  = !busy && next_valid && count_q != '0 && store_q[head_q].slot != next_slot;
+  assign mismatch  = !busy && next_valid && count_q != '0 && slot_q[head_q] != next_slot;
   assign flush     = reinit || key_change || mismatch;
   assign keep      = CountBits'(check_q) + CountBits'(in_valid);
+
+  // Read the offered stream a cycle ahead. A flit can only be presented in the cycle after
+  // in_ready, and the entry offered then is the one it will use, so the read is issued whenever
+  // a stream is offered. A bank output that already holds the entry is not read again, so an
+  // offer that waits on a hole leaves the banks free for the generator.
+  assign want_read = avail_valid && !reinit && !key_change;
+  assign read_bank = avail_index[0];
+  assign read_held = held_valid_q[read_bank] && held_index_q[read_bank] == avail_index;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_read[b] = want_read && !read_held && read_bank == 1'(b);
+    end
+  end
+
+  // Store finished streams in release order; a full store stalls the whole generator
+  assign ks_current = ks_req.epoch == epoch_q && !flush;
+  assign push       = ks_valid && ks_current && (count_q != CountBits'(StoreDepth) || pop);
+  assign ks_ready   = !(ks_valid && ks_current) || push;
+  assign push_index = head_q + IndexBits'(count_q);
+  assign push_bank  = push_index[0];
+
+  // A stream whose bank is being read waits one cycle in the defer register. The offer moves by
+  // at most one entry per cycle and the stream pushed is at least two entries past it, so in the
+  // next cycle the offer either stays, which needs no read, or reads the other bank. The
+  // deferred write therefore always goes through at once, and the deferred entry is never the
+  // one offered.
+  assign defer_capture = push && bank_read[push_bank];
+  assign defer_bank    = defer_index_q[0];
+
+  // Bank writes, deferred stream first
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      if (defer_valid_q && defer_bank == 1'(b)) begin
+        bank_we[b]    = 1'b1;
+        bank_addr[b]  = defer_index_q[IndexBits-1:1];
+        bank_wdata[b] = defer_stream_q;
+      end else begin
+        bank_we[b]    = push && !bank_read[b] && push_bank == 1'(b);
+        bank_addr[b]  = bank_we[b] ? push_index[IndexBits-1:1] : avail_index[IndexBits-1:1];
+        bank_wdata[b] = ks_stream;
+      end
+      bank_req[b] = bank_we[b] || bank_read[b];
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    lmg_ram_1p #(
+      .Depth(BankDepth),
+      .Width(StreamBits)
+    ) u_ram (
+      .clk  (clk),
+      .req  (bank_req[b]),
+      .we   (bank_we[b]),
+      .addr (bank_addr[b]),
+      .wdata(bank_wdata[b]),
+      .rdata(bank_rdata[b])
+    );
+  end
+
+  // Track the entry each bank output holds, the deferred stream, and the read source
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q      <= '0;
+      held_index_q      <= '0;
+      defer_valid_q     <= 1'b0;
+      defer_index_q     <= '0;
+      source_bank_q     <= 1'b0;
+      read_valid_q      <= 1'b0;
+      read_index_q      <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (reinit) begin
+          held_valid_q[b] <= 1'b0;
+        end else if (bank_read[b]) begin
+          held_valid_q[b] <= 1'b1;
+          held_index_q[b] <= avail_index;
+        end else if (push && push_bank == 1'(b) && held_index_q[b] == push_index) begin
+          held_valid_q[b] <= 1'b0;
+        end
+      end
+      defer_valid_q     <= defer_capture && !reinit;
+      if (defer_capture) defer_index_q <= push_index;
+      source_bank_q     <= read_bank;
+      read_valid_q      <= want_read;
+      read_index_q      <= avail_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (defer_capture) defer_stream_q <= ks_stream;
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) slot_q[push_index] <= ks_req.slot;
+  end
 
   // Compare the folded tag with E(K, J0) and decrypt with the stream behind any flit in its
   // verdict cycle
   assign present_index = head_q + IndexBits'(check_q);
-  assign present       = store_q[present_index];
-  assign head_ok = count_q > CountBits'(check_q)
-                && present.ext == release_ext_q + ExtSeqBits'(check_q)
-                && present.slot == in_body.key_slot;
-  assign tag_ok  = in_body.slots[TagSlot] == present.stream[0];
+  assign present       = bank_rdata[source_bank_q];
+  assign head_ok = count_q > CountBits'(check_q) && slot_q[present_index] == in_body.key_slot;
+  assign tag_ok  = in_body.slots[TagSlot] == present[0];
   assign pass    = head_ok && tag_ok;
 
   always_comb begin
     plain                = in_body;
     plain.slots[TagSlot] = '0;
     for (int s = 0; s < DataSlots; s++) begin
-      plain.slots[s] = in_body.slots[s] ^ present.stream[s+1];
+      plain.slots[s] = in_body.slots[s] ^ present[s+1];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_q      <= 1'b0;
-      pass_q       <= 1'b0;
-      check_slot_q <= 1'b0;
-    end else if (reinit) begin
-      check_q      <= 1'b0;
-      pass_q       <= 1'b0;
-      check_slot_q <= 1'b0;
-    end else begin
-      check_q      <= in_valid;
-      pass_q       <= in_valid && pass;
-      check_slot_q <= in_body.key_slot;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_valid) plain_q <= plain;
-  end
-
-  // Release point with its wrap count, and the slot of the last flit released
+  // Verdict, release point with its wrap count, and the slot of the last flit released
   assign release_ext_next = release_ext_q + ExtSeqBits'(pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      check_q       <= 1'b0;
+      pass_q        <= 1'b0;
+      check_slot_q  <= 1'b0;
       release_ext_q <= '0;
       last_valid_q  <= 1'b0;
       last_slot_q   <= 1'b0;
       guess_q       <= 1'b0;
     end else if (reinit) begin
+      check_q       <= 1'b0;
+      pass_q        <= 1'b0;
+      check_slot_q  <= 1'b0;
       release_ext_q <= '0;
       last_valid_q  <= 1'b0;
       last_slot_q   <= 1'b0;
       guess_q       <= 1'b0;
     end else begin
+      check_q       <= in_valid;
+      pass_q        <= in_valid && pass;
+      check_slot_q  <= in_body.key_slot;
       release_ext_q <= release_ext_next;
       if (pop) begin
         last_valid_q <= 1'b1;
@@ -182,6 +284,10 @@ module lmg_sec_rx
       end
       if (arrival_valid) guess_q <= arrival_slot;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) plain_q <= plain;
   end
 
   // Predict the key slot of each future flit: a held flit's own slot, else the latest arrival's
@@ -208,12 +314,7 @@ module lmg_sec_rx
     .out_ready (ks_ready)
   );
 
-  // Store finished streams in release order; a full store stalls the whole generator
-  assign ks_current = ks_req.epoch == epoch_q && !flush;
-  assign push       = ks_valid && ks_current && (count_q != CountBits'(StoreDepth) || pop);
-  assign ks_ready   = !(ks_valid && ks_current) || push;
-  assign push_index = head_q + IndexBits'(count_q);
-
+  // Ring pointers and generation point
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen_ext_q <= '0;
@@ -232,10 +333,6 @@ module lmg_sec_rx
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (push) store_q[push_index] <= '{ext: ks_req.ext, slot: ks_req.slot, stream: ks_stream};
-  end
-
   // Outputs
   assign verdict_pass = pass_q;
   assign out_valid    = check_q && pass_q;
@@ -251,12 +348,46 @@ module lmg_sec_rx
   end
 
 `ifndef SYNTHESIS
+  // Shadow of every stored stream with its extended sequence
+  logic [ExtSeqBits-1:0] check_ext   [StoreDepth];
+  lmg_sec_stream_t       check_stream[StoreDepth];
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      check_ext[push_index]    <= ks_req.ext;
+      check_stream[push_index] <= ks_stream;
+    end
+  end
+
   // Nothing is presented in the cycle of a failed verdict, and every presentation finds its
   // stream
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !discard)
   else $error("lmg_sec_rx: flit presented in the cycle of a failed verdict");
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> head_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> head_ok
+                   && check_ext[present_index] == release_ext_q + ExtSeqBits'(check_q))
   else $error("lmg_sec_rx: flit presented without its keystream");
+
+  // The stream was read in the cycle before the presentation and is the one stored
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> read_valid_q
+                   && read_index_q == present_index)
+  else $error("lmg_sec_rx: flit presented without a read of its entry");
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |->
+                   present == check_stream[present_index])
+  else $error("lmg_sec_rx: stream read from the banks differs from the one stored");
+
+  // One access per bank, and a deferred stream written in the next cycle and never offered
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_we[0] && bank_read[0])
+                   && !(bank_we[1] && bank_read[1]))
+  else $error("lmg_sec_rx: write and read in one bank");
+  assert property (@(posedge clk) disable iff (!rst_n) defer_valid_q |-> !bank_read[defer_bank]
+                   && !(push && push_bank == defer_bank))
+  else $error("lmg_sec_rx: deferred stream meets another access to its bank");
+  assert property (@(posedge clk) disable iff (!rst_n) want_read |-> !(defer_valid_q
+                   && defer_index_q == avail_index))
+  else $error("lmg_sec_rx: deferred stream offered before it was written");
+  assert property (@(posedge clk) disable iff (!rst_n) defer_capture |->
+                   CountBits'(push_index - avail_index) >= CountBits'(2))
+  else $error("lmg_sec_rx: stream deferred within one entry of the offer");
 
   // Release only after a pass, and a failed flit is never passed on
   assert property (@(posedge clk) disable iff (!rst_n) release_ext_next != release_ext_q |-> check_q
@@ -271,11 +402,11 @@ module lmg_sec_rx
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= CountBits'(StoreDepth))
   else $error("lmg_sec_rx: stream store over full");
   assert property (@(posedge clk) disable iff (!rst_n) count_q != '0 |->
-                   store_q[head_q].ext == release_ext_q)
+                   check_ext[head_q] == release_ext_q)
   else $error("lmg_sec_rx: head stream is not for the release point");
   for (genvar i = 1; i < StoreDepth; i++) begin : g_order_check
     assert property (@(posedge clk) disable iff (!rst_n) count_q > CountBits'(i) |->
-                     store_q[head_q+IndexBits'(i)].ext == store_q[head_q+IndexBits'(i-1)].ext + 1'b1)
+                     check_ext[head_q+IndexBits'(i)] == check_ext[head_q+IndexBits'(i-1)] + 1'b1)
     else $error("lmg_sec_rx: stored streams out of order at entry %0d", i);
   end
   assert property (@(posedge clk) disable iff (!rst_n) push |-> ks_req.ext ==

@@ -92,7 +92,7 @@ endmodule
 
 module tb_ram_macro;
 
-  localparam int unsigned NumCases = 6;
+  localparam int unsigned NumCases = 7;
 
   logic                       clk;
   logic        [NumCases-1:0] done;
@@ -103,7 +103,8 @@ module tb_ram_macro;
     forever #5 clk = ~clk;
   end
 
-  // Replay and reorder RAM, receive buffer, staging bank, then row-tiled shapes
+  // Replay and reorder RAM, receive buffer, staging bank, security stream bank, then row-tiled
+  // shapes
   ram_macro_check #(
       .Depth(256),
       .Width(1863)
@@ -124,6 +125,13 @@ module tb_ram_macro;
   ) u_stage (
       .clk (clk),
       .done(done[2])
+  );
+  ram_macro_check #(
+      .Depth(16),
+      .Width(1792)
+  ) u_stream (
+      .clk (clk),
+      .done(done[6])
   );
   ram_macro_check #(
       .Depth(512),

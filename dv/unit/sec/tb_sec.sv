@@ -111,6 +111,8 @@ module tb_sec;
   int                     back_to_back;
   int                     discards_seen;
   int                     burst_mismatches;
+  int                     stream_defers;
+  int                     held_reads;
   int                     stream_cycles [$];
   int                     stream_span_min;
   int                     slot_key_set [4];
@@ -435,6 +437,8 @@ module tb_sec;
       if (stage_valid && stage_valid_q) back_to_back++;
       if (u_reorder.discard) discards_seen++;
       if (u_dut.u_rx.mismatch && u_reorder.held_q != '0) burst_mismatches++;
+      if (u_dut.u_rx.defer_capture) stream_defers++;
+      if (u_dut.u_rx.want_read && u_dut.u_rx.read_held) held_reads++;
       if (u_dut.u_rx.ks_valid && u_dut.u_rx.ks_ready) begin
         stream_cycles.push_back(int'(cycle));
         if (stream_cycles.size() > 9) void'(stream_cycles.pop_front());
@@ -572,6 +576,8 @@ module tb_sec;
     back_to_back = 0;
     discards_seen = 0;
     burst_mismatches = 0;
+    stream_defers = 0;
+    held_reads = 0;
     stream_span_min = 1000000;
     tx_checked = 0;
     rx_checked = 0;
@@ -770,7 +776,7 @@ module tb_sec;
       $fatal(1, "tb_sec: %0d tag errors, expected %0d", tag_errors_seen, tag_errors_expected);
 
     // Phase 4: re-initialization with streams under slot 0 looked ahead, and slot 0 again after it
-    if (!(u_dut.u_rx.count_q != '0 && u_dut.u_rx.store_q[u_dut.u_rx.head_q].slot == 1'b0))
+    if (!(u_dut.u_rx.count_q != '0 && u_dut.u_rx.slot_q[u_dut.u_rx.head_q] == 1'b0))
       $fatal(1, "tb_sec: no receive stream under slot 0 looked ahead before the re-initialization");
     if (!(u_dut.u_tx.fifo_valid_q[0] && u_dut.u_tx.fifo_q[0].req.slot == 1'b0))
       $fatal(1, "tb_sec: no transmit stream under slot 0 looked ahead before the re-initialization");
@@ -810,6 +816,10 @@ module tb_sec;
     $display("tb_sec: fastest eight receive keystreams in %0d cycles", stream_span_min);
     if (stream_span_min > 14)
       $fatal(1, "tb_sec: eight receive keystreams took at least %0d cycles, expected 14", stream_span_min);
+    $display("tb_sec: %0d receive streams deferred behind a bank read, %0d offers from a held bank output",
+             stream_defers, held_reads);
+    if (stream_defers == 0 || held_reads == 0)
+      $fatal(1, "tb_sec: no receive stream deferred or no offer served from a held bank output");
     $display("PASS tb_sec");
     $finish;
   end
