@@ -139,9 +139,8 @@ Weaknesses found by reasoning or probes
   gives no rule for when a receive slot is in use.
 * The transmit path of the security unit adds two cycles, not one, because the tag must be in
   the flit when lmg_replay takes it.
-* The receive stream store of the security unit is a ring of 32 entries in flops, 59,424 flops
-  per port and 237,696 in the tile. A RAM would be smaller. It has not been synthesized, and
-  ``lmg_sec`` as a whole has never finished synthesis.
+* ``lmg_sec`` as a whole has never finished synthesis, so the stream banks of the receive
+  stage have not been through the ASAP7 flow.
 * The receive security stage detects a key-slot mismatch only while no flit is under check.
   A backlog that crosses a key rotation therefore stops at the first flit under the new slot
   for up to two cycles plus one AES pipeline latency, and the stream store then refills from

@@ -46,7 +46,7 @@ Files
    * - ``rtl/lmg_sec_rx_hash.sv``
      - Receive GHASH beside the CRC check, folded into the tag slot
    * - ``rtl/lmg_sec_rx.sv``
-     - In-order stage: keystream in release order, tag check, decryption
+     - In-order stage: keystream in release order, stream banks, tag check, decryption
 
 ``lmg_sec_pkg.sv`` must be listed in ``rtl/lmg_sec.f`` after ``lmg_pkg.sv``, followed by the
 other ``lmg_sec_*`` files.
@@ -172,15 +172,15 @@ valid when it leaves is dropped there (``good`` cleared) and counted as a tag er
 The in-order stage, ``lmg_sec_rx``, keeps the extended release point ``E(release)`` (64 bits),
 which steps with every pass, and generates keystream (E(J0) and 13 counter blocks) for
 ``E(release)``, ``E(release) + 1`` and on, in that order and up to 42 flits ahead. Finished
-streams are kept in a stream store of 32 entries, a ring of flops in which entry i holds the
-stream for ``E(release) + i``. When the store is full the whole AES array stalls, so the
+streams are kept in a stream store of 32 entries, a ring in which entry i holds the stream for
+``E(release) + i``. When the store is full the whole AES array stalls, so the
 pipeline stages themselves hold the rest of the look-ahead. Keystream depends only on the
 salt, the extended sequence and the key slot, so the store fills while the reorder head waits
 on a hole. At a channel delay of 16 cycles and a flit error rate of 1e-2 the reorder head
 waits 50 to 60 cycles per destroyed flit (the probe of ``make top-run-goodput``), so 25 to 30
-flits queue behind a hole, and 32 stored streams let that backlog drain at one flit per cycle. Each entry is 1,857 bits (14 blocks, the extended sequence and the key slot), so the
-store costs 59,424 flops per port, against 3,714 for a two-entry queue. Each request carries the key slot that
-its flit is expected to use: the slot of the held flit at that sequence when the reorder RAM
+flits queue behind a hole, and 32 stored streams let that backlog drain at one flit per cycle.
+The store is described under Stream banks below. Each request carries the key slot that its
+flit is expected to use: the slot of the held flit at that sequence when the reorder RAM
 holds one (``peek``), otherwise the slot of the latest good data flit to arrive. When the flit
 at the read pointer names another slot than its stream while no flit is under check, the stage
 flushes the store and the pipelines and restarts at the release point under the right slot.
@@ -227,6 +227,48 @@ stream. Sustained, the in-order stage can take 8/7 of the line rate (one flit ev
 cycles), and in a burst it takes one flit per cycle until the stream store is empty. A backlog
 of B flits behind a hole is cleared at full rate when the store holds at least 6B/7 streams,
 because the generator refills it at 4/7 of a stream per cycle while the drain takes one.
+
+Stream banks
+~~~~~~~~~~~~
+
+Each stream is 1,792 bits (14 blocks). The streams lie in two one-port RAMs of 16 entries
+behind ``lmg_ram_1p``, split by the parity of the ring index, which follows the parity of the
+extended sequence. The key slot of each entry is kept in a 32-bit register beside them, so
+``stage_ready`` and the mismatch check never wait on a RAM. The extended sequence of an entry
+is not stored, because it follows from its place in the ring. With ``LMG_ASAP7_MACROS`` each
+bank maps onto seven ``fakeram7_64x256`` macros, of which the store uses 16 of 64 rows. That
+is 14 macros per port and 56 in the tile, in place of 59,424 flops per port.
+
+A flit is presented in the cycle after ``stage_ready``, and it uses the stream that was offered
+in that cycle. The offered entry is the one behind the flits under check, and it is known a
+cycle ahead because ``stage_valid`` and the verdict both come from registers. The stage
+therefore reads the offered entry in every cycle in which it offers one, and the stream is at
+the bank output when the flit is presented, so the receive latency is that of the flop store.
+A bank output keeps its word until the next read, so the stage records which entry each output
+holds and does not read an entry again while its output still holds it. A pushed stream clears
+that record for its own entry. While the reorder head waits on a hole, the offer stays on one
+entry and costs no bank cycles.
+
+A finished stream goes to its bank directly unless that bank is read in the same cycle. In
+that case it waits one cycle in a defer register, as in the reorder RAM. The offer moves by at
+most one entry per cycle and a new stream lies at least two entries beyond it, so in the next
+cycle the offer either stays, which needs no read, or reads the other bank. The deferred
+stream is therefore always written in the next cycle and is never the entry offered, and the
+banks never stall the generator. A flush leaves the banks as they are. Entries past the flits
+under check are written again before they are offered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Bank of the offered entry
+     - Other bank
+   * - Offer not held at its bank output
+     - Read, and a new stream for this bank goes to the defer register
+     - Deferred stream, else a new stream
+   * - Offer held at its bank output, or no offer
+     - Deferred stream, else a new stream
+     - Deferred stream, else a new stream
 
 A flit at release that meets an empty reorder RAM passes the reorder unit and the in-order
 stage in two cycles after the CRC check, one more than in a build without security. The
@@ -300,8 +342,10 @@ must drop as a duplicate. It sends a null flit and a data flit before a key is l
 PSLVERR and no effect for five refused loads (a selected transmit slot, a transmit slot that is
 not free, and receive slots that hold the last flit released) and that a receive slot no longer
 in use loads again. The staged salts must read back as loaded before the first
-re-initialization and as zero after it. A flit that the transmit path does not take within
-2,000 cycles ends the test.
+re-initialization and as zero after it. The receive path must defer at least one stream
+behind a bank read and serve at least one offer from a held bank output, and assertions in
+``lmg_sec_rx`` compare every presented stream with a copy of the stream that was stored. A
+flit that the transmit path does not take within 2,000 cycles ends the test.
 
 .. list-table::
    :header-rows: 1
@@ -317,6 +361,9 @@ re-initialization and as zero after it. A flit that the transmit path does not t
    * - Flits checked
      - 1,280 transmit, 1,280 receive, 1,284 tag slots to the reorder unit, 3 tag errors, 5
        refused loads
+   * - Stream banks
+     - 38 streams deferred behind a bank read, 3,638 offer cycles served from a held bank
+       output
 
 The security register window and the IV, AAD and tag layout are part of the interface
 specification (section Security).
