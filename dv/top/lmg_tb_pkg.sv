@@ -1894,6 +1894,7 @@ package lmg_tb_pkg;
     bit pick_next;
     int pick_first;
     int pick_last;
+    int pick_slot = -1;
     int picked_seq = -1;
     lmg_ack_e ack_kill_type;
     int ack_kill_left;
@@ -1911,7 +1912,14 @@ package lmg_tb_pkg;
       pick_next = 1'b1;
       pick_first = first;
       pick_last = last;
+      pick_slot = -1;
       picked_seq = -1;
+    endfunction
+
+    // The same for the next new data flit sealed under key slot `slot`
+    function void kill_next_under(int slot, int first, int last);
+      kill_next(first, last);
+      pick_slot = slot;
     endfunction
 
     // Destroy the next count flits whose header carries an ACK or a NAK of this type
@@ -1937,7 +1945,7 @@ package lmg_tb_pkg;
       if (h.data) begin
         if (newest_seq < 0 || ((seq - newest_seq) & 1023) inside {[1 : 511]}) begin
           newest_seq = seq;
-          if (pick_next) begin
+          if (pick_next && (pick_slot < 0 || int'(h.key_slot) == pick_slot)) begin
             pick_next = 1'b0;
             picked_seq = seq;
             kill_copies(seq, pick_first, pick_last);

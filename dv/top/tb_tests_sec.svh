@@ -603,3 +603,226 @@
     end
     finish_test();
   endtask
+
+  // Key slot of the newest logged copy of data sequence seq, or -1
+  function automatic int sec_slot_of(int t, int p, int from, int seq);
+    for (int i = chan[t][p].log.size() - 1; i >= from; i--) begin
+      if (chan[t][p].log[i].header.data && int'(chan[t][p].log[i].header.seq) == seq) return int'(chan[t][p].log[i].header.key_slot);
+    end
+    return -1;
+  endfunction
+
+  // Flits of tile t port p that have left the reorder buffer and wait for their in-order check
+  function automatic int sec_under_check(int t, int p);
+    return int'(SeqBits'(probe_read[t][p] - probe_release[t][p]));
+  endfunction
+
+  // Stage a random key and salt in receive slot `slot`. Taken by a LOAD, they would fail the
+  // tag of every later flit under the slot.
+  task automatic sec_stage_rx_key(int t, int p, bit slot);
+    for (int w = 0; w < 8; w++) reg_write(t, slot_reg(p, SecRxSlot0 + slot, 4 * w), test_rng.word());
+    reg_write(t, slot_reg(p, SecRxSlot0 + slot, RegSecSalt), test_rng.word());
+  endtask
+
+  // A LOAD of receive slot `slot` of tile t port p must answer PSLVERR and leave the slot valid
+  // with nothing pending
+  task automatic sec_expect_rx_refused(int t, int p, bit slot, string why);
+    logic [31:0] rdata;
+    logic [31:0] value;
+    bit slverr;
+    apb[t].access(1'b1, 16'(slot_reg(p, SecRxSlot0 + slot, RegSecLoad)), 32'h1, 1'b0, rdata, slverr);
+    if (!slverr) begin
+      lmg_tb_log::fail($sformatf("tile %s port %0d: LOAD of receive slot %0d accepted while %s, PSLVERR expected",
+                                 tile_name(t), p, slot, why));
+    end
+    reg_read(t, slot_reg(p, SecRxSlot0 + slot, RegSecLoad), value);
+    if (value[1:0] != 2'b01) begin
+      lmg_tb_log::fail($sformatf("tile %s port %0d: receive slot %0d LOAD reads %08h after the refused load",
+                                 tile_name(t), p, slot, value));
+    end
+    sec_loads_refused++;
+    lmg_tb_log::info($sformatf("sec_rx_key_refusal: tile %s port %0d LOAD of receive slot %0d refused while %s", tile_name(t), p,
+                               slot, why));
+  endtask
+
+  // Load a fresh key into receive slot `slot` of B port 0, which must be free, and move A's
+  // transmit direction of port 0 onto it
+  task automatic sec_rx_reload(bit slot);
+    lmg_channel ch;
+    logic [255:0] key;
+    logic [31:0] salt;
+    logic [31:0] rdata;
+    bit slverr;
+    longint start;
+    ch = chan[TileA][0];
+    for (int w = 0; w < 8; w++) key[32*w+:32] = test_rng.word();
+    salt = test_rng.word();
+
+    // Load the free receive slot
+    sec_wait_tx_free(TileA, 0, slot, 30000);
+    for (int w = 0; w < 8; w++) begin
+      reg_write(TileB, slot_reg(0, SecRxSlot0 + slot, 4 * w), {key[32*w+:8], key[32*w+8+:8], key[32*w+16+:8], key[32*w+24+:8]});
+    end
+    reg_write(TileB, slot_reg(0, SecRxSlot0 + slot, RegSecSalt), {salt[7:0], salt[15:8], salt[23:16], salt[31:24]});
+    apb[TileB].access(1'b1, 16'(slot_reg(0, SecRxSlot0 + slot, RegSecLoad)), 32'h1, 1'b0, rdata, slverr);
+    if (slverr) lmg_tb_log::fail($sformatf("sec_rx_key_refusal: LOAD of free receive slot %0d of B port 0 refused", slot));
+    sec_wait_valid(TileB, 0, SecRxSlot0 + int'(slot));
+    sec_loads++;
+    lmg_tb_log::info($sformatf("sec_rx_key_refusal: LOAD of free receive slot %0d of B port 0 accepted", slot));
+
+    // Move the transmitter onto the new key
+    sec_write_slot(TileA, 0, SecTxSlot0 + int'(slot), key, salt);
+    sec_wait_valid(TileA, 0, SecTxSlot0 + int'(slot));
+    ch.load_key(slot, key, salt, 1'b0);
+    ch.expect_switch(slot);
+    reg_write(TileA, sec_reg(0, RegSecCtrl), 32'(slot));
+    ch.switch_written = 1'b1;
+    start = cycle;
+    while (ch.switch_armed) begin
+      if (cycle - start > 3000) lmg_tb_log::fail($sformatf("sec_rx_key_refusal: no new data flit under slot %0d", slot));
+      wait_cycles(1);
+    end
+    wait_cycles(1500);
+  endtask
+
+  // One round: the first flit under slot `fresh` is held as a hole, so that B holds only
+  // fresh-slot flits in its reorder buffer while the last flit it released is under the other
+  // slot. LOADs of both receive slots are then refused. A third LOAD falls in the drain once
+  // the hole is filled, with fresh-slot flits under their in-order check.
+  task automatic sec_rx_refusal_round(bit fresh);
+    lmg_channel ch;
+    longint start;
+    logic [31:0] seq_reg;
+    int from;
+    int hole;
+    int held;
+    int wrong;
+    int last_slot;
+    int check_cycles;
+    int access_cycles;
+    int check_most;
+    bit done;
+    ch = chan[TileA][0];
+    from = ch.log.size();
+
+    // Switch with the first fresh-slot flit destroyed until released
+    ch.kill_next_under(int'(fresh), 1, -1);
+    ch.expect_switch(fresh);
+    reg_write(TileA, sec_reg(0, RegSecCtrl), 32'(fresh));
+    ch.switch_written = 1'b1;
+    start = cycle;
+    while (ch.picked_seq < 0) begin
+      if (cycle - start > 3000) lmg_tb_log::fail($sformatf("sec_rx_key_refusal: no new data flit under slot %0d", fresh));
+      wait_cycles(1);
+    end
+    hole = ch.picked_seq;
+    while (corner_held(TileA, 0, from, hole) < SecBacklogMin) begin
+      if (cycle - start > 4000) lmg_tb_log::fail($sformatf("sec_rx_key_refusal: fewer than %0d flits behind hole %0d", SecBacklogMin, hole));
+      wait_cycles(2);
+    end
+
+    // Check that B holds fresh-slot flits only and last released an old-slot flit
+    held = $countones(probe_reorder_held[TileB][0]);
+    wrong = sec_backlog(TileA, 0, from, hole, cycle, int'(!fresh));
+    last_slot = sec_slot_of(TileA, 0, 0, (hole - 1) & 1023);
+    reg_read(TileB, port_reg(0, RegSeq), seq_reg);
+    lmg_tb_log::info($sformatf("sec_rx_key_refusal: hole %0d under slot %0d, B holds %0d flits, %0d under slot %0d, release pointer %0d, %0d under check, seq %0d under slot %0d",
+                               hole, fresh, held, wrong, !fresh, seq_reg[25:16], sec_under_check(TileB, 0), (hole - 1) & 1023, last_slot));
+    if (held < SecBacklogMin || wrong != 0 || last_slot != int'(!fresh) || int'(seq_reg[25:16]) != hole ||
+        sec_under_check(TileB, 0) != 0) begin
+      lmg_tb_log::fail("sec_rx_key_refusal: B does not hold only fresh-slot flits behind the hole with an old-slot flit released last");
+    end
+
+    // Refuse both slots while the hole is held
+    sec_stage_rx_key(TileB, 0, fresh);
+    sec_stage_rx_key(TileB, 0, !fresh);
+    sec_expect_rx_refused(TileB, 0, fresh, "flits under it are held in the reorder buffer");
+    sec_expect_rx_refused(TileB, 0, !fresh, "it names the last flit released");
+    held = $countones(probe_reorder_held[TileB][0]);
+    reg_read(TileB, port_reg(0, RegSeq), seq_reg);
+    if (held < SecBacklogMin || int'(seq_reg[25:16]) != hole || sec_under_check(TileB, 0) != 0) begin
+      lmg_tb_log::fail($sformatf("sec_rx_key_refusal: hole %0d no longer held after the refused loads (%0d flits held, release pointer %0d)",
+                                 hole, held, seq_reg[25:16]));
+    end
+
+    // Fill the hole and wait for the drain to start
+    sec_stage_rx_key(TileB, 0, fresh);
+    ch.release_seq(hole);
+    start = cycle;
+    while (sec_under_check(TileB, 0) == 0) begin
+      if (cycle - start > 2000) lmg_tb_log::fail($sformatf("sec_rx_key_refusal: hole %0d not filled within 2000 cycles", hole));
+      wait_cycles(1);
+    end
+    held = $countones(probe_reorder_held[TileB][0]);
+
+    // Refuse the fresh slot during the drain, counting the cycles with flits under it under check
+    check_cycles = 0;
+    access_cycles = 0;
+    check_most = 0;
+    done = 1'b0;
+    fork
+      begin
+        sec_expect_rx_refused(TileB, 0, fresh, "flits under it are under their tag check");
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          int n;
+          n = sec_under_check(TileB, 0);
+          access_cycles++;
+          if (n > 0 && sec_slot_of(TileA, 0, from, int'(probe_release[TileB][0])) == int'(fresh)) check_cycles++;
+          if (n > check_most) check_most = n;
+          wait_cycles(1);
+        end
+      end
+    join
+    lmg_tb_log::info($sformatf("sec_rx_key_refusal: drain of %0d held flits, fresh-slot flits under check in %0d of %0d cycles of the load, at most %0d at once",
+                               held, check_cycles, access_cycles, check_most));
+    if (check_cycles == 0) lmg_tb_log::fail("sec_rx_key_refusal: no fresh-slot flit under its tag check during the load");
+    wait_cycles(1500);
+  endtask
+
+  // Refuse LOADs of the receive slots of B port 0 while flits under them are held, under their
+  // tag check or last released, then load each slot once it is free
+  task automatic test_sec_rx_key_refusal();
+    logic [255:0] key;
+    logic [31:0] salt;
+    logic [31:0] value;
+    lmg_channel ch;
+    sec_backlog_start("sec_rx_key_refusal");
+    ch = chan[TileA][0];
+    ch.slot_watch = 1'b1;
+
+    // Keep the held hole from ending in a retrain
+    reg_write(TileA, port_reg(0, RegReplay), 32'h00FF_0100);
+
+    // Load slot 1 at both ends
+    for (int w = 0; w < 8; w++) key[32*w+:32] = test_rng.word();
+    salt = test_rng.word();
+    sec_write_slot(TileB, 0, SecRxSlot0 + 1, key, salt);
+    sec_wait_valid(TileB, 0, SecRxSlot0 + 1);
+    sec_write_slot(TileA, 0, SecTxSlot0 + 1, key, salt);
+    sec_wait_valid(TileA, 0, SecTxSlot0 + 1);
+    ch.load_key(1'b1, key, salt, 1'b0);
+
+    // Refuse each slot in each role, with the original keys still in use afterwards
+    lmg_tb_log::info("sec_rx_key_refusal: round 1, slot 1 held behind a hole, slot 0 released last");
+    sec_rx_refusal_round(1'b1);
+    lmg_tb_log::info("sec_rx_key_refusal: round 2, slot 0 held behind a hole, slot 1 released last");
+    sec_rx_refusal_round(1'b0);
+
+    // Load each slot once it is free and send under the new key
+    sec_rx_reload(1'b1);
+    sec_rx_reload(1'b0);
+
+    src[TileA][0].gen_remaining = 0;
+    wait_drain(100000);
+    sec_expect_tag_errors("sec_rx_key_refusal", 0);
+    corner_no_retrain();
+    if (ch.switches_seen != 4) lmg_tb_log::fail($sformatf("sec_rx_key_refusal: %0d slot switches seen, 4 expected", ch.switches_seen));
+    reg_read(TileB, sec_reg(0, RegSecStatus), value);
+    lmg_tb_log::info($sformatf("sec_rx_key_refusal: %0d loads refused, %0d flits destroyed, B port 0 STATUS %08h", sec_loads_refused,
+                               ch.destroyed, value));
+    print_counters(TileB, 0);
+    finish_test();
+  endtask

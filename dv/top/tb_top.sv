@@ -472,6 +472,18 @@ module tb_top;
     assign probe_reorder_held[TileB][p] = u_tile_b.g_port[p].u_port.u_rx_order.u_reorder.held_q;
   end
 
+  // Release and read pointers of every reorder buffer. A flit between them has left the
+  // buffer and waits for its in-order check.
+  logic [NumPorts-1:0][SeqBits-1:0] probe_release[NumTiles];
+  logic [NumPorts-1:0][SeqBits-1:0] probe_read[NumTiles];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_order_probe
+    assign probe_release[TileA][p] = u_tile_a.g_port[p].u_port.u_rx_order.u_reorder.release_q;
+    assign probe_release[TileB][p] = u_tile_b.g_port[p].u_port.u_rx_order.u_reorder.release_q;
+    assign probe_read[TileA][p] = u_tile_a.g_port[p].u_port.u_rx_order.u_reorder.read_q;
+    assign probe_read[TileB][p] = u_tile_b.g_port[p].u_port.u_rx_order.u_reorder.read_q;
+  end
+
   // Flits that each port takes and numbers, for the lost-message reference
   logic [NumPorts-1:0] probe_take[NumTiles];
   logic [NumPorts-1:0][SeqBits-1:0] probe_take_seq[NumTiles];
@@ -2486,6 +2498,7 @@ module tb_top;
   `LMG_TEST_PROCESS("sec_tag_backlog", test_sec_tag_backlog())
   `LMG_TEST_PROCESS("sec_key_backlog", test_sec_key_backlog())
   `LMG_TEST_PROCESS("sec_forge_burst", test_sec_forge_burst())
+  `LMG_TEST_PROCESS("sec_rx_key_refusal", test_sec_rx_key_refusal())
   `LMG_TEST_PROCESS("corner_wrap_replay", test_corner_wrap_replay())
   `LMG_TEST_PROCESS("corner_lost_ack", test_corner_lost_ack())
   `LMG_TEST_PROCESS("corner_lost_nak", test_corner_lost_nak())

@@ -53,7 +53,7 @@ TOP_TESTS_RANDOM := $(addprefix random_regress_s,1 2 3 4 5 6 7 8)
 TOP_TESTS_default := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) $(TOP_TESTS_RANDOM)
 TOP_TESTS_link := $(TOP_TESTS_LINK) gbn_1e3
 TOP_TESTS_sec := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) gbn_1e3 sec_reset_rekey sec_key_rotation \
-  sec_tag_attack sec_tag_backlog sec_key_backlog sec_forge_burst
+  sec_tag_attack sec_tag_backlog sec_key_backlog sec_forge_burst sec_rx_key_refusal
 TOP_TESTS := $(TOP_TESTS_$(TOP_CFG))
 
 # Extra plusargs per test, then per build and test. The go-back-N soak runs at its full size in
