@@ -129,14 +129,13 @@ Weaknesses found by reasoning or probes
   check as unpredictable. Both ends take no flit in training, so a re-initialization after a
   training never meets the first case. The receive ordering unit test covers both cases with
   its own reference.
-* No test re-initializes a port in engine mode with VC 2 starts held in the receive path, so
-  the rule that counts them, and excludes those already passed to the reduction engine, is
-  not exercised.
 * The channel monitor opens only flits that leave the transmitter with a good CRC. A flit sent
   with a bad CRC is not framed, so a (key, IV) reuse in such a flit would not be seen by
   ``lmg_iv_tracker``, although an eavesdropper on the link would see it.
-* The rotation test checks the PSLVERR refusal for transmit slots only. The specification
-  gives no rule for when a receive slot is in use.
+* ``sec_rx_key_refusal`` shows a receive slot under its in-order check only while later
+  flits under the same slot are still held in the reorder buffer, because a drain is far
+  shorter than an APB access is long. The refusal for a flit under check alone is therefore
+  not told apart from the refusal for a held flit.
 * The transmit path of the security unit adds two cycles, not one, because the tag must be in
   the flit when lmg_replay takes it.
 * The receive stream store of the security unit is a ring of 32 entries in flops, 59,424 flops
@@ -179,7 +178,6 @@ Weaknesses found by reasoning or probes
   flit from an idle peer carries an ACK, so with the reset values the ACKs cannot be lost for
   longer than the replay timer (256 cycles) without 16 bad flits in a row, which retrains the
   link first.
-* The six corner tests have not been run in the security build.
 * The reduction lane and the AES pipeline run as Verilator hierarchical blocks in every
   testbench that holds them. This cuts the build time, but the unit tests of the ALU, the
   reduction engine and the security unit run about three times slower than with the blocks

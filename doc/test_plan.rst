@@ -402,7 +402,32 @@ Test                         What it checks                                     
                              ``CHECKSUMS`` counts 5, ``POISONED`` 4,
                              ``RESIDUES`` and ``DISCARDS`` 0, and every
                              credit comes back
+``red_reinit_held``          Four contexts with rank 0 held back on port 0 and  Re-initialization
+                             rank 1 on port 1, and four on ports 0, 2 and 3.    of an engine-mode
+                             Every copy of data flit 8 of A port 1 is           port with VC 2
+                             destroyed, so the later contributions wait in B's  starts held
+                             reorder buffer, and the other contexts are
+                             stopped mid-collective with nothing in flight.
+                             Then A is reset. B port 1 must hold VC 2 starts
+                             at its re-initialization (reference count), every
+                             port of B must re-initialize once, and
+                             ``lost_message`` of every port must equal the
+                             reference, which counts only the contributions
+                             not yet passed to the engine. ``CTX_STATUS``
+                             must show nothing issued for the held contexts
+                             and exactly the chunks sent by every rank for the
+                             others. Rank 1 then resends from its first
+                             contribution that was not staged whole, with the
+                             credits that the staged ones leave. Every context
+                             must complete with exact results, no further
+                             ``DISCARDS``, and every credit back
 ============================ ================================================== ================
+
+The reference of ``red_reinit_held`` takes a contribution whose start was released to an
+engine-mode port as passed to the engine, and one whose last granule was also released as
+staged. It records the ``DISCARDS`` count after the re-initialization and requires no discard
+after it, because the specification does not say whether the engine counts a contribution whose
+end was cut by the re-initialization.
 
 Corner cases
 ~~~~~~~~~~~~
@@ -644,6 +669,27 @@ Test                         Stimulus and check                                 
                              least 32 flits at its fill with the forged flits
                              in it, and the checks of ``sec_tag_backlog``
                              apply, with 4 tag errors at B port 0
+``sec_rx_key_refusal``       Traffic from A port 0 at full rate. Slot 1 is      Receive key-slot
+                             loaded at both ends, the first new flit under it   refusal
+                             is destroyed until released, and A switches to
+                             it. Once 32 flits are held behind that hole, B's
+                             release pointer must read the hole, every held
+                             flit must be under slot 1 (channel log), the
+                             flit before the hole under slot 0 and no flit
+                             between B's read and release pointers. A
+                             ``LOAD`` of receive slot 1 (held in the reorder
+                             buffer) and of receive slot 0 (last released)
+                             must answer PSLVERR and leave the slot valid with
+                             no load pending, although a fresh key was staged.
+                             After the hole is filled, a ``LOAD`` of slot 1
+                             during the drain must be refused too, and a
+                             slot 1 flit must be under its in-order check in
+                             at least one cycle of that access. The round is
+                             repeated with the slots swapped, so that later
+                             flits under every refused slot still decrypt.
+                             Then each slot, once free, is loaded with a new
+                             key without PSLVERR, and A moves to it. No tag
+                             error, no retrain, exact delivery
 ============================ ================================================== ================
 
 These tests need the security build and fail at once in any other. Every test of the security
@@ -688,6 +734,8 @@ Timer expiry with eight NAKs queued, go-back-N       ``corner_gbn_queue_full``
 NAK of a flit replayed three times, go-back-N        ``corner_nak_third_replay``
 Rank 0 flit lost four times, go-back-N               ``corner_rank0_held``
 Residue error on a last beat, then twice on one beat ``corner_residue_last``
+VC 2 starts held at an engine-mode re-initialization ``red_reinit_held``
+Receive slot held, under check and last released     ``sec_rx_key_refusal``
 ==================================================== ==============================================
 
 The following are driven by the stimulus and reported in the log, but not yet checked as

@@ -158,6 +158,7 @@ package lmg_tb_pkg;
     longint mark_sink_busy;
     bit start_taken;
     bit start_released;
+    bit end_released;
     bit kept_predicted;
     bit lost_predicted;
 
@@ -752,6 +753,12 @@ package lmg_tb_pkg;
     int held_starts[NumTiles][NumPorts];
     string unsure[NumTiles][NumPorts];
 
+    // Engine-mode ports pass VC 2 starts to the reduction engine, which keeps them
+    bit engine_mode[NumTiles][NumPorts];
+    lmg_msg passed[NumTiles][NumPorts][$];
+    lmg_msg dropped[NumTiles][NumPorts][$];
+    int held_vc2_starts[NumTiles][NumPorts];
+
     function new();
       for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) clear_port(t, p);
     endfunction
@@ -776,6 +783,9 @@ package lmg_tb_pkg;
       reinits[t][p] = 0;
       held_flits[t][p] = 0;
       held_starts[t][p] = 0;
+      passed[t][p].delete();
+      dropped[t][p].delete();
+      held_vc2_starts[t][p] = 0;
       unsure[t][p] = "";
       last_take[t][p] = -1000;
     endfunction
@@ -836,6 +846,10 @@ package lmg_tb_pkg;
           if (open_msg[t][p][v] != null) open_msg[t][p][v].kept_predicted = 1'b1;
           m = slot_msg[t][p][seq][s];
           m.start_released = 1'b1;
+          if (engine_mode[t][p] && v == int'(VcReduction)) begin
+            m.kept_predicted = 1'b1;
+            passed[t][p].push_back(m);
+          end
           open_msg[t][p][v] = m;
           open_len[t][p][v] = 1;
         end else if (open_msg[t][p][v] == null) begin
@@ -845,6 +859,7 @@ package lmg_tb_pkg;
         end
         if (d.eom || open_len[t][p][v] == MaxMsgGranules) begin
           open_msg[t][p][v].kept_predicted = 1'b1;
+          open_msg[t][p][v].end_released = 1'b1;
           open_msg[t][p][v] = null;
         end
       end
@@ -871,9 +886,12 @@ package lmg_tb_pkg;
         if (m == null) begin
           m = new();
           m.kind = MsgDiscard;
+          m.vc = lmg_vc_e'(d.vc);
+          m.payload.push_back(flit_slot(plain, s));
         end
         m.start_taken = 1'b1;
         m.start_released = 1'b0;
+        m.end_released = 1'b0;
         m.kept_predicted = 1'b0;
         slot_msg[t][p][seq][s] = m;
         started[t][p].push_back(m);
@@ -883,6 +901,14 @@ package lmg_tb_pkg;
         release_flit(t, p, release_at[t][p], taken_flit[t][p][release_at[t][p]]);
         release_at[t][p] = (release_at[t][p] + 1) % 1024;
       end
+    endfunction
+
+    // VC 2 starts taken by tile t port p and not yet released
+    function int held_vc2_now(int t, int p);
+      int n;
+      n = 0;
+      foreach (started[t][p][i]) if (!started[t][p][i].start_released && started[t][p][i].vc == VcReduction) n++;
+      return n;
     endfunction
 
     function void not_sure(int t, int p, string why);
@@ -901,12 +927,15 @@ package lmg_tb_pkg;
       // Receive side
       lost = 0;
       starts = 0;
+      held_vc2_starts[t][p] = 0;
       foreach (started[t][p][i]) begin
         lmg_msg m;
         m = started[t][p][i];
         if (m.kept_predicted) continue;
         lost++;
+        dropped[t][p].push_back(m);
         if (!m.start_released) starts++;
+        if (!m.start_released && m.vc == VcReduction) held_vc2_starts[t][p]++;
         m.lost_predicted = m.kind == MsgData;
       end
       held = 0;

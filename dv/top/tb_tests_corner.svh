@@ -711,3 +711,223 @@
     reg_expect(TileB, RedBase + RegRedChecksums, 0);
     finish_test();
   endtask
+
+  // Reduction contexts for the engine-mode re-initialization: held contexts have rank 0 on
+  // port 0 and rank 1 on the held port, the others have three ranks on ports 0, 2 and 3
+  localparam int ReinitHeldPort = 1;
+  localparam int ReinitHole = 8;
+
+  // Each context takes its own 12 slots on every port
+  function automatic lmg_red_ctx_cfg reinit_ctx(int id, int ranks, int ports[MaxRanks], int slots, int chunks);
+    lmg_red_ctx_cfg cfg;
+    cfg = new();
+    cfg.id = id;
+    cfg.fmt = lmg_fmt_e'(test_rng.range(0, 2));
+    cfg.op = lmg_op_e'(test_rng.range(0, 2));
+    cfg.ranks = ranks;
+    for (int r = 0; r < MaxRanks; r++) cfg.rank_port[r] = r < ranks ? ports[r] : 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      cfg.slot_count[p] = cfg.rank_on_port(p) >= 0 ? slots : 0;
+      cfg.slot_base[p] = 12 * id;
+    end
+    cfg.chunks = chunks;
+    return cfg;
+  endfunction
+
+  // Chunks of context cfg that every rank has sent
+  function automatic int reinit_sent_by_all(lmg_red_ctx_cfg cfg);
+    int n;
+    n = cfg.chunks;
+    for (int r = 0; r < cfg.ranks; r++) begin
+      if (accel[cfg.rank_port[r]].next_chunk[cfg.id] < n) n = accel[cfg.rank_port[r]].next_chunk[cfg.id];
+    end
+    return n;
+  endfunction
+
+  // Re-initialize B's engine-mode ports by a core reset of A, while VC 2 contributions of
+  // the held contexts wait behind a hole in the reorder buffer of B's held port. The
+  // contributions passed to the engine must stay staged, the held ones must be counted in
+  // lost_message, and every context must complete once the held port resends what was lost.
+  task automatic test_red_reinit_held();
+    lmg_red_ctx_cfg held_list[$];
+    lmg_red_ctx_cfg other_list[$];
+    int ports[MaxRanks];
+    int staged[int];
+    int passed_chunks[int];
+    int cut_starts;
+    int dropped_vc2;
+    int held_flits;
+    int held_starts;
+    int reinits_before[NumPorts];
+    logic [31:0] discards;
+    logic [31:0] value;
+    longint start;
+    lmg_channel ch;
+    set_channels(16, 0, 1'b0);
+    lost.enable = 1'b1;
+    red_bring_up();
+    for (int p = 0; p < NumPorts; p++) lost.engine_mode[TileB][p] = 1'b1;
+    ch = chan[TileA][ReinitHeldPort];
+
+    // Keep the held hole from ending in a retrain
+    reg_write(TileA, port_reg(ReinitHeldPort, RegReplay), 32'h00FF_0100);
+
+    // Set up both groups of contexts
+    for (int i = 0; i < 4; i++) begin
+      ports = '{0, ReinitHeldPort, 0, 0};
+      held_list.push_back(reinit_ctx(i, 2, ports, 12, 30));
+    end
+    for (int i = 0; i < 4; i++) begin
+      ports = '{i % 2 == 0 ? 0 : 2, i % 2 == 0 ? 2 : 3, i % 2 == 0 ? 3 : 0, 0};
+      other_list.push_back(reinit_ctx(4 + i, 3, ports, 8, 40));
+    end
+
+    // Destroy every copy of one early flit of the held port, so later contributions wait behind it
+    ch.kill_copies(ReinitHole, 1, -1);
+    lmg_tb_log::info($sformatf("red_reinit_held: every copy of seq %0d on %s destroyed, rank 0 of contexts 0 to 3 held back",
+                               ReinitHole, ch.name));
+    red_program(other_list, '1);
+    red_program(held_list, '1, 64'd1_000_000_000);
+
+    // Stop the other contexts part-way and let them settle
+    wait_cycles(1500);
+    for (int p = 0; p < NumPorts; p++) if (p != ReinitHeldPort) accel[p].enable = 1'b0;
+    wait_cycles(2500);
+    foreach (other_list[i]) begin
+      int done;
+      done = reinit_sent_by_all(other_list[i]);
+      for (int p = 0; p < NumPorts; p++) begin
+        if (red.next_result[p][other_list[i].id] != done) begin
+          lmg_tb_log::fail($sformatf("red_reinit_held: context %0d has %0d results on port %0d before the reset, %0d chunks sent by every rank",
+                                     other_list[i].id, red.next_result[p][other_list[i].id], p, done));
+        end
+      end
+      if (done == 0 || done == other_list[i].chunks) begin
+        lmg_tb_log::fail($sformatf("red_reinit_held: context %0d not mid-collective at the reset (%0d of %0d chunks)",
+                                   other_list[i].id, done, other_list[i].chunks));
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      if (src[TileA][p].queued() > 0 || src[TileA][p].cur != null) lmg_tb_log::fail($sformatf("red_reinit_held: source of A port %0d busy before the reset", p));
+    end
+    foreach (held_list[i]) begin
+      if (accel[ReinitHeldPort].credit[held_list[i].id] != 0) begin
+        lmg_tb_log::fail($sformatf("red_reinit_held: rank 1 of context %0d has %0d credits left", held_list[i].id,
+                                   accel[ReinitHeldPort].credit[held_list[i].id]));
+      end
+    end
+
+    // Check that VC 2 starts are held in B's receive path
+    held_flits = $countones(probe_reorder_held[TileB][ReinitHeldPort]);
+    held_starts = lost.held_vc2_now(TileB, ReinitHeldPort);
+    lmg_tb_log::info($sformatf("red_reinit_held: B port %0d holds %0d flits with %0d VC 2 starts behind seq %0d (%0d copies destroyed)",
+                               ReinitHeldPort, held_flits, held_starts, ReinitHole, ch.copies(ReinitHole)));
+    if (held_flits == 0 || held_starts == 0) lmg_tb_log::fail("red_reinit_held: no VC 2 start held before the reset");
+
+    // Reset A and stop destroying once it has stopped sending
+    foreach (reinits_before[p]) reinits_before[p] = lost.reinits[TileB][p];
+    fork
+      core_reset(TileA, 1'b1);
+      begin
+        wait_cycles(40);
+        ch.release_seq(ReinitHole);
+      end
+    join
+    wait_cycles(500);
+    sb.lossy = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (lost.reinits[TileB][p] != reinits_before[p] + 1) begin
+        lmg_tb_log::fail($sformatf("red_reinit_held: B port %0d re-initialized %0d times after the reset", p,
+                                   lost.reinits[TileB][p] - reinits_before[p]));
+      end
+    end
+    lmg_tb_log::info($sformatf("red_reinit_held: at the re-initialization B port %0d held %0d flits and %0d VC 2 starts",
+                               ReinitHeldPort, lost.held_flits[TileB][ReinitHeldPort], lost.held_vc2_starts[TileB][ReinitHeldPort]));
+    if (lost.held_vc2_starts[TileB][ReinitHeldPort] == 0) lmg_tb_log::fail("red_reinit_held: no VC 2 start held at the re-initialization");
+    check_lost("red_reinit_held");
+
+    // Contributions passed to the engine form a prefix of each context, whole ones staged
+    cut_starts = 0;
+    foreach (held_list[i]) begin
+      staged[held_list[i].id] = 0;
+      passed_chunks[held_list[i].id] = 0;
+    end
+    foreach (lost.passed[TileB][ReinitHeldPort][i]) begin
+      lmg_msg m;
+      lmg_red_header_t h;
+      int c;
+      m = lost.passed[TileB][ReinitHeldPort][i];
+      h = lmg_red_header_t'(m.payload[0]);
+      c = int'(h.context_id);
+      if (!staged.exists(c) || int'(h.chunk) != passed_chunks[c] || (m.end_released && staged[c] != passed_chunks[c])) begin
+        lmg_tb_log::fail($sformatf("red_reinit_held: contribution of context %0d chunk %0d passed out of order", c, h.chunk));
+      end
+      passed_chunks[c]++;
+      if (m.end_released) staged[c]++;
+      else cut_starts++;
+    end
+    dropped_vc2 = 0;
+    foreach (lost.dropped[TileB][ReinitHeldPort][i]) begin
+      lmg_red_header_t h;
+      h = lmg_red_header_t'(lost.dropped[TileB][ReinitHeldPort][i].payload[0]);
+      if (!staged.exists(int'(h.context_id)) || int'(h.chunk) < passed_chunks[int'(h.context_id)]) begin
+        lmg_tb_log::fail($sformatf("red_reinit_held: dropped contribution of context %0d chunk %0d was passed to the engine",
+                                   h.context_id, h.chunk));
+      end
+      dropped_vc2++;
+    end
+    foreach (held_list[i]) begin
+      int c;
+      c = held_list[i].id;
+      lmg_tb_log::info($sformatf("red_reinit_held: context %0d rank 1 sent %0d, %0d passed to the engine, %0d staged whole",
+                                 c, accel[ReinitHeldPort].next_chunk[c], passed_chunks[c], staged[c]));
+    end
+    lmg_tb_log::info($sformatf("red_reinit_held: %0d contributions dropped and counted, %0d passed with their end cut", dropped_vc2,
+                               cut_starts));
+    if (dropped_vc2 == 0) lmg_tb_log::fail("red_reinit_held: no contribution dropped at the re-initialization");
+
+    // Nothing of a held context issued, the others exactly up to what every rank sent
+    foreach (held_list[i]) reg_expect(TileB, ctx_reg(held_list[i].id, 'h14), 32'h0, 32'hFFFF);
+    foreach (other_list[i]) reg_expect(TileB, ctx_reg(other_list[i].id, 'h14), 32'(reinit_sent_by_all(other_list[i])), 32'hFFFF);
+    reg_read(TileB, RedBase + RegRedDiscards, discards);
+    read_counter(TileB, ReinitHeldPort, CntVc2Discard, value);
+    lmg_tb_log::info($sformatf("red_reinit_held: DISCARDS %0d, vc2_discard of B port %0d %0d after the re-initialization", discards,
+                               ReinitHeldPort, value));
+
+    // Resend from the first contribution not staged, with the credits the staged ones leave
+    foreach (held_list[i]) begin
+      int c;
+      c = held_list[i].id;
+      accel[ReinitHeldPort].next_chunk[c] = staged[c];
+      accel[ReinitHeldPort].credit[c] = held_list[i].slot_count[ReinitHeldPort] - staged[c];
+      accel[0].hold_until[c] = 0;
+    end
+    for (int p = 0; p < NumPorts; p++) accel[p].enable = 1'b1;
+    start = cycle;
+    wait_drain(300000);
+    lmg_tb_log::info($sformatf("red_reinit_held: every context completed %0d cycles after the resend, %0d results checked", cycle - start,
+                               red.results_checked));
+    red_check_counters(total_chunks(held_list) + total_chunks(other_list), int'(discards));
+    foreach (held_list[i]) begin
+      for (int r = 0; r < held_list[i].ranks; r++) begin
+        int p;
+        p = held_list[i].rank_port[r];
+        if (accel[p].credit[held_list[i].id] != held_list[i].slot_count[p]) begin
+          lmg_tb_log::fail($sformatf("red_reinit_held: context %0d rank %0d ends with %0d credits of %0d", held_list[i].id, r,
+                                     accel[p].credit[held_list[i].id], held_list[i].slot_count[p]));
+        end
+      end
+    end
+    foreach (other_list[i]) begin
+      for (int r = 0; r < other_list[i].ranks; r++) begin
+        int p;
+        p = other_list[i].rank_port[r];
+        if (accel[p].credit[other_list[i].id] != other_list[i].slot_count[p]) begin
+          lmg_tb_log::fail($sformatf("red_reinit_held: context %0d rank %0d ends with %0d credits of %0d", other_list[i].id, r,
+                                     accel[p].credit[other_list[i].id], other_list[i].slot_count[p]));
+        end
+      end
+    end
+    check_lost("red_reinit_held");
+    finish_test();
+  endtask

@@ -2507,6 +2507,7 @@ module tb_top;
   `LMG_TEST_PROCESS("corner_nak_third_replay", test_corner_nak_third_replay())
   `LMG_TEST_PROCESS("corner_rank0_held", test_corner_rank0_held())
   `LMG_TEST_PROCESS("corner_residue_last", test_corner_residue_last())
+  `LMG_TEST_PROCESS("red_reinit_held", test_red_reinit_held())
   `LMG_TEST_PROCESS("random_regress", test_random_regress(int'(seed)))
   `LMG_TEST_PROCESS("lsm_train_timeout", test_lsm_train_timeout())
   `LMG_TEST_PROCESS("lsm_error_window", test_lsm_error_window())

@@ -46,7 +46,7 @@ TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles laten
   lsm_sw_peer lsm_resync_timeout
 TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_port_mask \
   red_vc2_mixed red_throughput red_error_seeds red_residue red_bad_checksum corner_rank0_held \
-  corner_residue_last lsm_train_timeout
+  corner_residue_last lsm_train_timeout red_reinit_held
 TOP_TESTS_LONG := gbn_1e3
 # Constrained-random regression, one test per seed (random_regress_sN runs seed N)
 TOP_TESTS_RANDOM := $(addprefix random_regress_s,1 2 3 4 5 6 7 8)
