@@ -403,10 +403,10 @@ Test                         What it checks                                     
                              ``RESIDUES`` and ``DISCARDS`` 0, and every
                              credit comes back
 ``red_reinit_held``          Four contexts with rank 0 held back on port 0 and  Re-initialization
-                             rank 1 on port 1, and four on ports 0, 2 and 3.    of an engine-mode
-                             Every copy of data flit 8 of A port 1 is           port with VC 2
-                             destroyed, so the later contributions wait in B's  starts held
-                             reorder buffer, and the other contexts are
+                             rank 1 on port 1, and four of 400 chunks on ports  of an engine-mode
+                             0, 2 and 3. Every copy of data flit 8 of A port 1  port with VC 2
+                             is destroyed, so the later contributions wait in   starts held
+                             B's reorder buffer, and the other contexts are
                              stopped mid-collective with nothing in flight.
                              Then A is reset. B port 1 must hold VC 2 starts
                              at its re-initialization (reference count), every

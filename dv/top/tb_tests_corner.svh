@@ -779,7 +779,7 @@
     end
     for (int i = 0; i < 4; i++) begin
       ports = '{i % 2 == 0 ? 0 : 2, i % 2 == 0 ? 2 : 3, i % 2 == 0 ? 3 : 0, 0};
-      other_list.push_back(reinit_ctx(4 + i, 3, ports, 8, 40));
+      other_list.push_back(reinit_ctx(4 + i, 3, ports, 8, 400));
     end
 
     // Destroy every copy of one early flit of the held port, so later contributions wait behind it
@@ -790,7 +790,7 @@
     red_program(held_list, '1, 64'd1_000_000_000);
 
     // Stop the other contexts part-way and let them settle
-    wait_cycles(1500);
+    wait_cycles(1000);
     for (int p = 0; p < NumPorts; p++) if (p != ReinitHeldPort) accel[p].enable = 1'b0;
     wait_cycles(2500);
     foreach (other_list[i]) begin
