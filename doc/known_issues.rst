@@ -129,6 +129,10 @@ Weaknesses found by reasoning or probes
   check as unpredictable. Both ends take no flit in training, so a re-initialization after a
   training never meets the first case. The receive ordering unit test covers both cases with
   its own reference.
+* The interface specification does not say where the engine counts a contribution whose
+  start was passed to it and whose end was dropped by a re-initialization. It is not a lost
+  message, and ``red_reinit_held`` saw ``DISCARDS`` rise by one for the one such contribution,
+  which the test allows. The engine then took the resent contribution in its place.
 * The channel monitor opens only flits that leave the transmitter with a good CRC. A flit sent
   with a bad CRC is not framed, so a (key, IV) reuse in such a flit would not be seen by
   ``lmg_iv_tracker``, although an eavesdropper on the link would see it.

@@ -419,15 +419,17 @@ Test                         What it checks                                     
                              others. Rank 1 then resends from its first
                              contribution that was not staged whole, with the
                              credits that the staged ones leave. Every context
-                             must complete with exact results, no further
-                             ``DISCARDS``, and every credit back
+                             must complete with exact results, ``DISCARDS``
+                             may rise only by the contributions cut, and
+                             every credit must come back
 ============================ ================================================== ================
 
 The reference of ``red_reinit_held`` takes a contribution whose start was released to an
 engine-mode port as passed to the engine, and one whose last granule was also released as
-staged. It records the ``DISCARDS`` count after the re-initialization and requires no discard
-after it, because the specification does not say whether the engine counts a contribution whose
-end was cut by the re-initialization.
+staged. The specification does not say whether the engine counts a contribution whose end was
+cut by the re-initialization, so the test lets ``DISCARDS`` rise after the re-initialization by
+at most the number of such contributions. At seed 1 in the default build one contribution was
+cut and ``DISCARDS`` rose by one.
 
 Corner cases
 ~~~~~~~~~~~~

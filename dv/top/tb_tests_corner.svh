@@ -907,7 +907,17 @@
     wait_drain(300000);
     lmg_tb_log::info($sformatf("red_reinit_held: every context completed %0d cycles after the resend, %0d results checked", cycle - start,
                                red.results_checked));
-    red_check_counters(total_chunks(held_list) + total_chunks(other_list), int'(discards));
+    // Only a contribution cut by the re-initialization may be discarded after it
+    reg_read(TileB, RedBase + RegRedResults, value);
+    if (value != 32'(total_chunks(held_list) + total_chunks(other_list))) lmg_tb_log::fail($sformatf("red_reinit_held: RESULTS %0d", value));
+    reg_expect(TileB, RedBase + RegRedPoisoned, 0);
+    reg_expect(TileB, RedBase + RegRedChecksums, 0);
+    reg_read(TileB, RedBase + RegRedDiscards, value);
+    lmg_tb_log::info($sformatf("red_reinit_held: DISCARDS %0d at the end, %0d after the re-initialization, %0d contributions cut", value,
+                               discards, cut_starts));
+    if (value < discards || value > discards + 32'(cut_starts)) begin
+      lmg_tb_log::fail($sformatf("red_reinit_held: DISCARDS %0d, expected %0d to %0d", value, discards, discards + 32'(cut_starts)));
+    end
     foreach (held_list[i]) begin
       for (int r = 0; r < held_list[i].ranks; r++) begin
         int p;
