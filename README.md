@@ -129,7 +129,7 @@ build. See `doc/known_issues.rst` for what is not met.
 | NAK received to first lane word of the replay | at most 24 cycles | 19 cycles | 19 cycles | `make test` (`nak_latency`) |
 | Goodput at a post-FEC flit error rate of 1e-2, one VC | at least 95% of error-free | 99.2% (7.00 granules per cycle error-free) | 99.1% (6.50 granules per cycle error-free, `make top-run-goodput TOP_CFG=sec TOP_ARGS_sec_goodput=+window=20000`); `make test` uses windows too short for the figure | `make test` (`goodput`, 5,000-cycle windows in the security build) |
 | Goodput at a post-FEC flit error rate of 1e-2, mixed VCs | at least 95% of error-free | 96.8% (6.58 granules per cycle error-free) | 96.7% (6.40 granules per cycle error-free, `make top-run-goodput TOP_CFG=sec TOP_ARGS_sec_goodput=+window=20000`); `make test` uses windows too short for the figure | `make test` (`goodput`, 5,000-cycle windows in the security build) |
-| Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,524 flits, 181 destroyed) | none over 20,000 flits (20,233 flits, 20 destroyed), the full size not run | `make test` (`gbn_1e3`) |
+| Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,524 flits, 181 destroyed) | none over 20,000 flits (20,233 flits, 20 destroyed); the full size (`make top-run-gbn_1e3 TOP_CFG=sec TOP_ARGS_sec_gbn_1e3=+flits=200000`) has not been run | `make test` (`gbn_1e3`) |
 | Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
 | Reduction results across two error seeds | bit-identical | identical (1,024 results) | identical | `make test` (`red_error_seeds`) |
 | Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | -400.4 ps (TNS -2,499.0 ps), missed, on a context clear from the register block through `lmg_red_ctx` to its discard counter; every leaf meets inside; 7,007,786 cells, 424 macros, see `doc/synthesis.rst` | not measured | `make synth` |
