@@ -17,6 +17,11 @@ Missed targets and failing tests
   against 45.5 flits and 183 cycles now. In the link and default builds goodput at 1e-2 is
   96.8% on mixed VCs and 99.2% on one VC (``make top-run-goodput CFG=link`` and
   ``CFG=default``, seed 1). The test prints where the cycles of each window go.
+* ``sec_rx_key_refusal`` fails in the security build at seed 1 on its own precondition in the
+  second round. Its first round passes, with receive slot 1 refused while 46 flits under it
+  were held and while one was under its tag check, and slot 0 refused as the last released.
+  In the second round B had released only up to sequence 825 of a hole at 860 when the test
+  checked, so the test must wait for the release pointer to reach the hole before it checks.
 * ``lmg_red_stage`` misses setup at the slow corner by 19.9 ps after synthesis (TNS -73.6 ps,
   ``make synth-lmg_red_stage``), on paths from the input ``tag_in`` through its fan-out to the
   32 lanes into the first stage of the integer lane. That is the figure of the second attempt,
@@ -130,14 +135,17 @@ Weaknesses found by reasoning or probes
   check as unpredictable. Both ends take no flit in training, so a re-initialization after a
   training never meets the first case. The receive ordering unit test covers both cases with
   its own reference.
-* No test re-initializes a port in engine mode with VC 2 starts held in the receive path, so
-  the rule that counts them, and excludes those already passed to the reduction engine, is
-  not exercised.
+* The interface specification does not say where the engine counts a contribution whose
+  start was passed to it and whose end was dropped by a re-initialization. It is not a lost
+  message, and ``red_reinit_held`` saw ``DISCARDS`` rise by one for the one such contribution,
+  which the test allows. The engine then took the resent contribution in its place.
 * The channel monitor opens only flits that leave the transmitter with a good CRC. A flit sent
   with a bad CRC is not framed, so a (key, IV) reuse in such a flit would not be seen by
   ``lmg_iv_tracker``, although an eavesdropper on the link would see it.
-* The rotation test checks the PSLVERR refusal for transmit slots only. The specification
-  gives no rule for when a receive slot is in use.
+* ``sec_rx_key_refusal`` shows a receive slot under its in-order check only while later
+  flits under the same slot are still held in the reorder buffer, because a drain is far
+  shorter than an APB access is long. The refusal for a flit under check alone is therefore
+  not told apart from the refusal for a held flit.
 * The transmit path of the security unit adds two cycles, not one, because the tag must be in
   the flit when lmg_replay takes it.
 * ``lmg_sec`` as a whole has never finished synthesis, so the stream banks of the receive
@@ -175,7 +183,6 @@ Weaknesses found by reasoning or probes
   flit from an idle peer carries an ACK, so with the reset values the ACKs cannot be lost for
   longer than the replay timer (256 cycles) without 16 bad flits in a row, which retrains the
   link first.
-* The six corner tests have not been run in the security build.
 * The reduction lane and the AES pipeline run as Verilator hierarchical blocks in every
   testbench that holds them. This cuts the build time, but the unit tests of the ALU, the
   reduction engine and the security unit run about three times slower than with the blocks

@@ -46,14 +46,14 @@ TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles laten
   lsm_sw_peer lsm_resync_timeout
 TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_port_mask \
   red_vc2_mixed red_throughput red_error_seeds red_residue red_bad_checksum corner_rank0_held \
-  corner_residue_last lsm_train_timeout
+  corner_residue_last lsm_train_timeout red_reinit_held
 TOP_TESTS_LONG := gbn_1e3
 # Constrained-random regression, one test per seed (random_regress_sN runs seed N)
 TOP_TESTS_RANDOM := $(addprefix random_regress_s,1 2 3 4 5 6 7 8)
 TOP_TESTS_default := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) $(TOP_TESTS_RANDOM)
 TOP_TESTS_link := $(TOP_TESTS_LINK) gbn_1e3
 TOP_TESTS_sec := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) gbn_1e3 sec_reset_rekey sec_key_rotation \
-  sec_tag_attack sec_tag_backlog sec_key_backlog sec_forge_burst
+  sec_tag_attack sec_tag_backlog sec_key_backlog sec_forge_burst sec_rx_key_refusal
 TOP_TESTS := $(TOP_TESTS_$(TOP_CFG))
 
 # Extra plusargs per test, then per build and test. The go-back-N soak runs at its full size in
