@@ -125,7 +125,9 @@ FLOW_HOME ?= /opt/orfs/flow
 SYN_UNITS ?= lmg_crc lmg_fec lmg_tx_pack lmg_replay lmg_rx_order lmg_red_alu lmg_red_ctx lmg_sec
 # Parts of the units above that also synthesize alone, through the same synth-% rule
 SYN_PARTS ?= lmg_red_lane lmg_sec_aes_pipe lmg_sec_ghash
-PNR_UNITS ?= lmg_crc lmg_replay
+# Units laid out by make pnr, a unit with other than default parameters written as a leaf above
+PNR_UNITS ?= lmg_lsm lmg_phy_adapt lmg_crc lmg_crc/check lmg_fec lmg_fec/decode lmg_replay \
+             lmg_red_out lmg_red_lane
 ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/syn
 
@@ -277,11 +279,24 @@ synth-models-$(1):
 endef
 $(foreach d,$(SYN_BOTTOM_UP),$(eval $(call models_rule,$(d))))
 
-# Layout per unit, then setup, hold and router DRC at both corners
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Layout per unit, then routing, router DRC, setup and hold at both corners. A unit written
+# module/variant is laid out with the parameters and flow variant of the leaf of that name.
+pnr: $(foreach u,$(PNR_UNITS),pnr-$(call leaf_name,$(u)))
+pnr_run = $(ORFS) DESIGN_NAME=$(call leaf_module,$(1)) FLOW_VARIANT=$(call leaf_variant,$(1)) \
+            VERILOG_TOP_PARAMS='$(SYN_PARAMS_$(1))'
+define pnr_steps
+	$(call pnr_run,$(1)) finish
+	$(call pnr_run,$(1)) LMG_STAGE=final RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run
+	python3 syn/check_timing.py $(call leaf_module,$(1)) \
+	  $(BUILD)/syn/reports/asap7/$(call leaf_module,$(1))/$(call leaf_variant,$(1))/final_timing.rpt
+endef
+define pnr_rule
+pnr-$(call leaf_name,$(1)):
+$(call pnr_steps,$(1))
+endef
+$(foreach u,$(PNR_UNITS),$(if $(findstring /,$(u)),$(eval $(call pnr_rule,$(u)))))
 pnr-%:
-	$(ORFS) DESIGN_NAME=$* finish
-	$(ORFS) DESIGN_NAME=$* LMG_STAGE=final RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run
+	$(call pnr_steps,$*)
 
 # Gate-level simulation in Icarus of each unit that make pnr lays out, from its synthesized
 # netlist, with the cell models of the platform and the macro models of syn/models
@@ -294,16 +309,26 @@ RAM_MODELS        = $(addprefix syn/models/,fakeram7_64x256.sv fakeram7_256x256.
                       fakeram7_2048x39.sv)
 
 .PHONY: gatesim gatesim-rtl
-gatesim: $(addprefix gatesim-,$(GATESIM_UNITS))
+gatesim: $(foreach u,$(GATESIM_UNITS),gatesim-$(call leaf_name,$(u)))
+gatesim_netlist = $(SYN_RESULTS)/$(call leaf_module,$(1))/$(call leaf_variant,$(1))/1_2_yosys.v
+define gatesim_steps
+	$(call pnr_run,$(1)) $(call gatesim_netlist,$(1))
+	GATESIM_TIMEOUT=$(GATESIM_TIMEOUT) dv/gate/run.sh gate $(call leaf_name,$(1)) \
+	  $(BUILD)/gate/$(call leaf_name,$(1)) $(call gatesim_netlist,$(1)) $(ASAP7_CELL_MODELS) \
+	  $(RAM_MODELS)
+endef
+define gatesim_rule
+gatesim-$(call leaf_name,$(1)):
+$(call gatesim_steps,$(1))
+endef
+$(foreach u,$(GATESIM_UNITS),$(if $(findstring /,$(u)),$(eval $(call gatesim_rule,$(u)))))
 gatesim-%:
-	$(ORFS) DESIGN_NAME=$* $(SYN_RESULTS)/$*/base/1_2_yosys.v
-	GATESIM_TIMEOUT=$(GATESIM_TIMEOUT) dv/gate/run.sh gate $* $(BUILD)/gate/$* \
-	  $(SYN_RESULTS)/$*/base/1_2_yosys.v $(ASAP7_CELL_MODELS) $(RAM_MODELS)
+	$(call gatesim_steps,$*)
 
 # The same testbenches on the RTL in Verilator, which Icarus cannot read
 gatesim-rtl:
-	$(foreach u,$(GATESIM_UNITS),GATESIM_TIMEOUT=$(GATESIM_TIMEOUT) dv/gate/run.sh rtl $(u) \
-	  $(BUILD)/gate/$(u)/rtl rtl/lmg_default.f &&) true
+	$(foreach u,$(GATESIM_UNITS),GATESIM_TIMEOUT=$(GATESIM_TIMEOUT) dv/gate/run.sh rtl \
+	  $(call leaf_name,$(u)) $(BUILD)/gate/$(call leaf_name,$(u))/rtl rtl/lmg_default.f &&) true
 
 # Mutant runs, each planted in its own copy under build/mutants
 .PHONY: mutants ci

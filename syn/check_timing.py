@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check and summarize the timing report of one synthesized design."""
+"""Check and summarize the timing report of one synthesized or routed design."""
 import re
 import sys
 
@@ -31,15 +31,19 @@ def main():
     except OSError as error:
         fail(f"no report: {error}")
     print(f"check_timing: reading {path}")
+    stage = "final" if lines and lines[0] == f"{design} after final" else "synth"
 
     # Corner summaries
+    slacks = {}
     for corner in CORNERS:
-        pattern = (rf"timing: {re.escape(design)} synth {corner} setup WNS {NUMBER} "
+        pattern = (rf"timing: {re.escape(design)} {stage} {corner} setup WNS {NUMBER} "
                    rf"TNS {NUMBER} hold WNS {NUMBER} TNS {NUMBER} ps$")
         found = [m for m in (re.match(pattern, line) for line in lines) if m]
         if len(found) != 1:
             fail(f"no single summary line for corner {corner}")
-        print(f"check_timing: {corner} setup WNS {found[0][1]} ps TNS {found[0][2]} ps")
+        slacks[corner] = (float(found[0][1]), float(found[0][3]))
+        print(f"check_timing: {corner} setup WNS {found[0][1]} ps TNS {found[0][2]} ps"
+              f" hold WNS {found[0][3]} ps")
 
     # Source of the worst slacks when the leaves were timed as models
     if lines and lines[0].endswith("with leaf timing models"):
@@ -93,7 +97,36 @@ def main():
         if line.startswith("macro: "):
             print(f"check_timing: {line}")
     print(f"check_timing: {totals[0]}")
+    if stage == "final":
+        check_layout(design, lines, slacks)
     print("check_timing: report complete")
+
+
+def check_layout(design, lines, slacks):
+    """Check routing, router DRC and slack of a routed design and print its row."""
+    name = re.escape(design)
+    route = [m for m in (re.match(rf"route: {name} nets (\d+) unrouted (\d+) DRC (\d+)$", line)
+                         for line in lines) if m]
+    layout = [m for m in (re.match(rf"layout: {name} cells (\d+) area {NUMBER} "
+                                   rf"utilization {NUMBER}$", line) for line in lines) if m]
+    if len(route) != 1:
+        fail("no single route line")
+    if len(layout) != 1:
+        fail("no single layout line")
+    nets, unrouted, drc = (int(value) for value in route[0].groups())
+    cells, area, utilization = layout[0].groups()
+    print(f"check_timing: layout {design} nets {nets} unrouted {unrouted} DRC {drc} "
+          f"cells {cells} area {area} um2 utilization {utilization} %")
+    print(f"check_timing: row {design} | {cells} | {area} | {utilization} | "
+          f"{slacks['WC'][0]:.1f} | {slacks['WC'][1]:.1f} | {slacks['BC'][0]:.1f} | "
+          f"{slacks['BC'][1]:.1f} | {nets - unrouted}/{nets} | {drc}")
+    if unrouted:
+        fail(f"{unrouted} of {nets} nets unrouted")
+    if drc:
+        fail(f"{drc} router DRC violations")
+    for corner, (setup, hold) in slacks.items():
+        if setup < 0 or hold < 0:
+            fail(f"negative slack at {corner}, setup {setup} ps, hold {hold} ps")
 
 
 if __name__ == "__main__":

@@ -58,8 +58,11 @@ foreach {unit prefix} $units {
 }
 set dbu [expr {double([[ord::get_db_block] getDbUnitsPerMicron])}]
 foreach inst [[ord::get_db_block] getInsts] {
-  set unit [unit_of [$inst getName]]
   set master [$inst getMaster]
+  if {[$master getType] eq "CORE_SPACER"} {
+    continue
+  }
+  set unit [unit_of [$inst getName]]
   dict incr cells $unit
   dict set area $unit [expr {[dict get $area $unit] + [$master getArea] / $dbu / $dbu}]
   if {[$master isBlock]} {
@@ -116,12 +119,36 @@ close $out
 # Routed designs must also be complete and free of router DRC violations
 if {$stage ne "synth"} {
   package require json
-  set metrics_file [open $::env(LOG_DIR)/5_2_route.json]
-  set metrics [json::json2dict [read $metrics_file]]
-  close $metrics_file
+  set metrics {}
+  foreach step {5_2_route 6_report} {
+    set metrics_file [open $::env(LOG_DIR)/$step.json]
+    set metrics [dict merge $metrics [json::json2dict [read $metrics_file]]]
+    close $metrics_file
+  }
   set drc_errors [dict get $metrics detailedroute__route__drc_errors]
-  puts "timing: $design router DRC violations $drc_errors"
-  if {$drc_errors != 0} {
+
+  # Count signal nets with two or more pins and no wire
+  set nets 0
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net getSigType] ne "SIGNAL" || [$net getITermCount] + [$net getBTermCount] < 2} {
+      continue
+    }
+    incr nets
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+
+  set out [open $report a]
+  puts $out [format "\nroute: %s nets %d unrouted %d DRC %d" $design $nets $unrouted $drc_errors]
+  puts $out [format "layout: %s cells %d area %.1f utilization %.1f" $design \
+    [dict get $metrics finish__design__instance__count] \
+    [dict get $metrics finish__design__instance__area] \
+    [expr {100.0 * [dict get $metrics finish__design__instance__utilization]}]]
+  close $out
+  puts "timing: $design $nets nets, $unrouted unrouted, router DRC violations $drc_errors"
+  if {$drc_errors != 0 || $unrouted != 0} {
     set failed 1
   }
 }
