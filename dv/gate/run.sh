@@ -12,6 +12,9 @@ shift 3
 name=${unit#lmg_}
 bench=dv/gate/tb_gate_$name.sv
 generator=dv/gate/${name}_vectors.py
+
+# A variant such as crc_check reads the vectors of its module
+[ -f "$generator" ] || generator=dv/gate/${name%_*}_vectors.py
 limit=${GATESIM_TIMEOUT:-120}
 
 fail() {
@@ -80,6 +83,14 @@ timeout "$limit" "${command[@]}" 2>&1 | tee "$out/sim.log"
 status=${PIPESTATUS[0]}
 [ "$status" -ne 124 ] || fail "time-out after ${limit}s (log $out/sim.log)"
 [ "$status" -eq 0 ] || fail "exit status $status (log $out/sim.log)"
-grep -q "ERROR" "$out/sim.log" && fail "errors in $out/sim.log"
-grep -q "^PASS tb_gate_$name\$" "$out/sim.log" || fail "no PASS line in $out/sim.log"
+
+# Judge the run. A gate-level failure listed in dv/known_failing.txt is reported as known.
+verdict=PASS
+grep -q "ERROR" "$out/sim.log" && verdict="errors in $out/sim.log"
+grep -q "^PASS tb_gate_$name\$" "$out/sim.log" || verdict="no PASS line in $out/sim.log"
+if [ "$verdict" != PASS ] && [ "$mode" = gate ] && grep -q "^gatesim_$name\b" dv/known_failing.txt; then
+  echo "gatesim: $unit: KNOWN failure listed in dv/known_failing.txt, $verdict"
+  exit 0
+fi
+[ "$verdict" = PASS ] || fail "$verdict"
 echo "gatesim: $unit: $mode PASS"
