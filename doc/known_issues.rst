@@ -22,6 +22,22 @@ Missed targets and failing tests
   32 lanes into the first stage of the integer lane. That is the figure of the second attempt,
   in which the lane forms the high half of its sum for both carries. The first measured
   -103.4 ps. In the tile that input comes from a register and carries no input delay.
+* ``gate_lmg_fec`` (``make gatesim-lmg_fec``) fails because ``out_half.second`` of the FEC
+  encoder's synthesized netlist is X from reset until the first half reaches the output
+  (cycles 1 to 5 of the test). That flag is not reset in the encoder, as it was not in the CRC
+  generator before its fix. Every other control output is known in every cycle, and every
+  half passes its checks. The RTL run in Verilator passes, because Verilator has no X.
+  ``dv/gate/run.sh`` reports the netlist run as a known failure.
+* The layout of ``lmg_phy_adapt`` (``make pnr-lmg_phy_adapt``) stops in clock tree synthesis.
+  Hold repair found 2,381 end points with negative hold slack, the worst -237 ps, all on
+  registers that take an input port through little or no logic (``in_data`` of the receive
+  lanes from ``rx_lane_data`` and ``tx_lane_data`` from ``tx_half``). It inserted 13,067
+  buffers and then reached the flow's limit on added buffers (RSZ-0060). The input ports carry
+  a minimum delay of 5 % of the period (104 ps) against the ideal clock, while the 12,099
+  clock sinks sit behind a six-level tree, so every such register needs the difference in
+  buffers. In the tile these inputs come from registers on the same clock tree. The layout
+  has not been run again, because neither the constraints nor the repair limit may be changed
+  to pass it.
 
 Features not built yet
 ----------------------
@@ -52,14 +68,16 @@ Features not built yet
   ``lmg_sec`` and ``lmg_red_ctx`` did not finish synthesis (the second run of ``lmg_red_ctx``,
   with the ABC area script, was stopped after 44 minutes in ABC mapping), and the timing of
   ``lmg_red_gate`` run alone did not finish, so their timing is not known.
-  ``make pnr`` has not reached a routed layout.
+* ``make pnr`` lays out single units only (see the synthesis document, section Layout
+  results). ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_sec`` and ``lmg_red_ctx`` at 256
+  contexts are too large to lay out on this machine. ``lmg_rx_unpack``, the register block
+  (``lmg_regs``, ``lmg_red_regs`` and ``lmg_apb_bridge``) and ``lmg_red_ctx`` at 16 contexts
+  have not been laid out yet.
 * No top-level test has run on a synthesized netlist. Gate-level simulation (``make
-  gatesim``) runs a unit testbench on the netlists of the units of ``PNR_UNITS`` (``lmg_crc``
-  and ``lmg_replay``) instead. The tile's netlist will hold at least 5.3 million cells, and
-  at the rate measured on ``lmg_crc`` Icarus would need about 60 GB to compile one tile and
-  23 GB to run it, while the top-level test runs two. ``make synth`` has not produced the
-  tile's netlist either. The ``lmg_crc`` checker and the other units have not been simulated at
-  gate level.
+  gatesim``) runs a unit testbench on the netlist of every unit of ``PNR_UNITS`` instead. The
+  tile's netlist will hold at least 5.3 million cells, and at the rate measured on
+  ``lmg_crc`` Icarus would need about 60 GB to compile one tile and 23 GB to run it, while
+  the top-level test runs two. ``make synth`` has not produced the tile's netlist either.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------

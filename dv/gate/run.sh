@@ -88,7 +88,7 @@ status=${PIPESTATUS[0]}
 verdict=PASS
 grep -q "ERROR" "$out/sim.log" && verdict="errors in $out/sim.log"
 grep -q "^PASS tb_gate_$name\$" "$out/sim.log" || verdict="no PASS line in $out/sim.log"
-if [ "$verdict" != PASS ] && [ "$mode" = gate ] && grep -q "^gatesim_$name\b" dv/known_failing.txt; then
+if [ "$verdict" != PASS ] && [ "$mode" = gate ] && grep -q "^gate_$unit\b" dv/known_failing.txt; then
   echo "gatesim: $unit: KNOWN failure listed in dv/known_failing.txt, $verdict"
   exit 0
 fi
