@@ -28,10 +28,11 @@ Command                         Result
                                 pipeline, one GHASH block), for units too large to run whole
 ``make pnr``                    Every unit of ``PNR_UNITS`` from RTL to a routed layout,
                                 then the sign-off check below
-``make pnr-UNIT``               The same for one unit
+``make pnr-UNIT``               The same for one unit, for example ``make pnr-lmg_fec`` or
+                                ``make pnr-lmg_fec_decode``
 ``make gatesim``                Every unit of ``PNR_UNITS`` synthesized if needed, then its
                                 netlist simulated in Icarus (see Gate-level simulation)
-``make gatesim-UNIT``           The same for one unit
+``make gatesim-UNIT``           The same for one unit, named as for ``make pnr-UNIT``
 ``make gatesim-rtl``            The same testbenches on the RTL in Verilator
 =============================== ==========================================================
 
@@ -75,8 +76,14 @@ corner, a section or a unit of the tile is missing, or when a unit line does not
 prints the figures of each unit.
 
 After routing, ``make pnr-UNIT`` runs the same script on the final database with the
-extracted parasitics and propagated clocks. It fails when any corner has negative setup or
-hold slack or when the router left DRC violations. The flow itself stops on unrouted nets.
+extracted parasitics and propagated clocks. It also counts the signal nets with two or more
+pins and those of them without a wire, takes the router DRC count from the detailed route and
+the cells, area and utilization from the flow's final report, and writes them to
+``final_timing.rpt`` as a ``route:`` and a ``layout:`` line. ``syn/check_timing.py`` then
+reads that report as after synthesis. It fails when a corner line, a section, the unit line,
+the ``route:`` line or the ``layout:`` line is missing or does not parse, when a net is not
+routed, when the router left a DRC violation, or when either corner has negative setup or hold
+slack. It prints the figures as one row of the table under Layout results.
 
 Corners
 ~~~~~~~
@@ -388,13 +395,15 @@ before clock tree synthesis and hold repair, and is given for information only.
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make gatesim`` simulates the synthesized netlist of each unit of ``PNR_UNITS`` (``lmg_crc``,
-the generator, and ``lmg_replay``) in Icarus Verilog. It first asks the flow for
-``build/syn/results/asap7/UNIT/base/1_2_yosys.v``, which synthesizes the unit when the netlist
-is missing or older than the RTL, and then compiles the netlist with the unit's testbench from
-``dv/gate/``, the standard-cell models of the platform and the macro models of ``syn/models/``.
-The run is zero-delay without SDF, so it checks function and reset but not timing. The
-testbenches and their results are described in the test plan (section Gate-level simulation).
+``make gatesim`` simulates the synthesized netlist of each unit of ``PNR_UNITS`` in Icarus
+Verilog. It first asks the flow for ``build/syn/results/asap7/UNIT/VARIANT/1_2_yosys.v``,
+which synthesizes the unit when the netlist is missing or older than the RTL, and then
+compiles the netlist with the unit's testbench from ``dv/gate/``, the standard-cell models of
+the platform and the macro models of ``syn/models/``. A variant has its own testbench
+(``tb_gate_crc_check`` and ``tb_gate_fec_decode``), which sets the parameter only when it runs
+on the RTL, because the netlist has it built in. The run is zero-delay without SDF, so it
+checks function and reset but not timing. The testbenches and their results are described in
+the test plan (section Gate-level simulation).
 
 The cell models are read unmodified from
 ``$(FLOW_HOME)/platforms/asap7/verilog/stdcell`` (the RVT files of the TT corner, whose
@@ -614,6 +623,40 @@ about 60 XOR gates from the lane input register through the deskew to ``out_vali
 is now formed as one XOR tree per bit from masks that the package derives from the serial
 form at elaboration, which gives the 979.5 ps above.
 
+Layout results
+~~~~~~~~~~~~~~
+
+``make pnr`` lays out the units below one at a time, each flat and at the parameters it has
+in the tile, with ``lmg_red_out`` at 256 contexts. The ``lmg_crc`` checker and the ``lmg_fec``
+decoder are the leaves ``lmg_crc/check`` and ``lmg_fec/decode`` of ``PNR_UNITS``. Their
+targets are ``make pnr-lmg_crc_check`` and ``make pnr-lmg_fec_decode``, which run the flow
+with the leaf's variant and top parameters (``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"``
+and ``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"``), as ``make synth`` does. The flow
+places the core at 35 % utilization, and a run uses at most four threads here.
+
+A layout passes when every signal net is routed, the router leaves no DRC violation, and setup
+and hold slack are at least 0 at WC and BC after clock tree synthesis and routing, at
+480 MHz. The figures below come from ``syn/check_timing.py`` on the final report of each run.
+Cells and area exclude the filler cells and include tap cells, clock buffers and the buffers
+of timing repair. Slack is in picoseconds.
+
+LAYOUT_TABLE
+
+The following units are not laid out:
+
+======================================= ===================================================
+Unit                                    Reason
+======================================= ===================================================
+``lmg_tx_pack``                         About 300,000 cells after synthesis, far past the
+                                        40,000 that the flow lays out in reasonable time
+``lmg_rx_order``                        About 856,000 cells and 88 macros after synthesis
+``lmg_sec``                             Its synthesis has not finished (see Not run)
+``lmg_red_ctx`` at 256 contexts         Its table alone holds about 471,000 cells
+``lmg_rx_unpack``, ``lmg_regs``,        Not run yet, although they are small enough
+``lmg_red_regs``, ``lmg_apb_bridge``
+and ``lmg_red_ctx`` at 16 contexts
+======================================= ===================================================
+
 Not run
 ~~~~~~~
 
@@ -650,11 +693,5 @@ The following runs were not made or did not finish:
   minutes seeding the arrivals of those ports, most of it comparing tags, and was stopped. In
   the tile the tables are registers, so the gate is timed inside ``lmg_red_ctx``, whose report
   lists it as a unit.
-- ``make pnr`` has not completed for any unit. One layout of ``lmg_crc`` ran through
-  clock tree synthesis and was stopped in global routing, so there is no routed result, DRC
-  count or post-route slack. After clock tree synthesis it had 37,489 instances (3,202 of
-  them hold buffers), and its worst slack over both corners, with placement parasitics, was
-  567.9 ps for setup and 0.0 ps for hold. That run used an output hold time of 50 ps, which
-  the constraints have since lowered to 20 ps.
-- ``make gatesim`` covers the two units of ``PNR_UNITS`` only. The ``lmg_crc`` checker, the
-  other units and the tile have not been simulated at gate level.
+- ``make gatesim`` covers the units of ``PNR_UNITS`` only. The tile has not been simulated at
+  gate level.

@@ -977,13 +977,24 @@ carries. ``make gatesim-rtl`` therefore runs the same testbenches on the RTL in 
 random initial state with assertions on. Verilator has no X, so that run compares behaviour
 only.
 
-======================= ========================================= ===============================
-Run                     ``lmg_crc``                               ``lmg_replay``
-======================= ========================================= ===============================
-``make gatesim``        PASS                                      PASS
-``make gatesim-rtl``    PASS                                      PASS, with every event at the
-                                                                  same cycle as the netlist
-======================= ========================================= ===============================
+========================== ================================ ======================================
+Unit (testbench)           ``make gatesim``                 ``make gatesim-rtl``
+========================== ================================ ======================================
+``lmg_crc``                PASS                             PASS
+``lmg_crc`` checker        PASS                             PASS
+``lmg_fec`` encoder        FAIL, ``out_half.second`` X in   PASS
+                           cycles 1 to 5 (known issue)
+``lmg_fec`` decoder        PASS                             PASS
+``lmg_lsm``                PASS                             PASS
+``lmg_phy_adapt``          PASS                             PASS
+``lmg_replay``             PASS                             PASS
+``lmg_red_out``            RED_OUT_GATE                     PASS
+``lmg_red_lane``           PASS                             PASS
+========================== ================================ ======================================
+
+A gate-level failure that is listed in ``dv/known_failing.txt`` (as ``gate_UNIT``) still runs
+and prints its verdict, and ``dv/gate/run.sh`` then reports it as known and does not stop
+``make gatesim``.
 
 Coverage
 --------
