@@ -632,7 +632,7 @@ decoder are the leaves ``lmg_crc/check`` and ``lmg_fec/decode`` of ``PNR_UNITS``
 targets are ``make pnr-lmg_crc_check`` and ``make pnr-lmg_fec_decode``, which run the flow
 with the leaf's variant and top parameters (``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"``
 and ``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"``), as ``make synth`` does. The flow
-places the core at 35 % utilization, and a run uses at most four threads here.
+places the core at 35 % utilization. The runs below used four threads (``NUM_CORES=4``).
 
 A layout passes when every signal net is routed, the router leaves no DRC violation, and setup
 and hold slack are at least 0 at WC and BC after clock tree synthesis and routing, at

@@ -988,7 +988,8 @@ Unit (testbench)           ``make gatesim``                 ``make gatesim-rtl``
 ``lmg_lsm``                PASS                             PASS
 ``lmg_phy_adapt``          PASS                             PASS
 ``lmg_replay``             PASS                             PASS
-``lmg_red_out``            RED_OUT_GATE                     PASS
+``lmg_red_out``            FAIL, ``free_context`` X in      PASS
+                           cycles 5 to 14 (known issue)
 ``lmg_red_lane``           PASS                             PASS
 ========================== ================================ ======================================
 

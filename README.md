@@ -136,4 +136,5 @@ build. See `doc/known_issues.rst` for what is not met.
 | The same, per unit run alone (worst of `lmg_tx_pack`, `lmg_replay`, `lmg_fec` decoder, `lmg_crc` checker, `lmg_phy_adapt`, `lmg_red_out`, `lmg_rx_order`, `lmg_rx_unpack`) | at least 0 ps | 0.4 ps (`lmg_rx_order`), met with no margin; the others 229.3 ps or more (`lmg_replay` 319.9 ps), see `doc/synthesis.rst` | not run | `make synth-UNIT` |
 | The same, parts of units too large to run whole (`lmg_red_lane`, `lmg_red_stage`, `lmg_sec_aes_pipe`, `lmg_sec_ghash`) | at least 0 ps | -19.9 ps (`lmg_red_stage`, TNS -73.6 ps, from an input with the 30% input delay), missed; `lmg_red_lane` 274.6 ps | 330.8 ps (`lmg_sec_aes_pipe`), 878.6 ps (`lmg_sec_ghash`) | `make synth-UNIT` |
 | The same, `lmg_red_ctx`, `lmg_red_gate`, `lmg_red_alu` and `lmg_sec` | at least 0 ps | `lmg_red_alu` bottom-up -94.4 ps (TNS -16,204.8 ps, `make synth-bottom-up-lmg_red_alu`, before the carry select), missed; `lmg_red_ctx` not finished (stopped after 44 minutes in ABC on its second run), `lmg_red_gate` alone synthesized but its timing did not finish, see `doc/synthesis.rst` | `lmg_sec` not finished (ended at 7.1 GB) and not run again | `make synth-UNIT` |
-| Synthesized netlist in Icarus, from X: every control output known after reset, and one test | pass | units of `make pnr` only: `lmg_crc` and `lmg_replay` pass; no top-level test, the tile is too large for Icarus | not run | `make gatesim` |
+LAYOUT_ROW
+| Synthesized netlist in Icarus, from X: every control output known after reset, and one test | pass | units of `make pnr` only: every one passes except the `lmg_fec` encoder, whose `out_half.second` is X for the first 5 cycles because it is not reset, and `lmg_red_out`, whose `free_context` is X for 10 cycles after reset because it is loaded from an unreset register (known issues); no top-level test, the tile is too large for Icarus | not run | `make gatesim` |
