@@ -43,8 +43,8 @@ Missed targets and failing tests
   a minimum delay of 5 % of the period (104 ps) against the ideal clock, while the 12,099
   clock sinks sit behind a six-level tree, so every such register needs the difference in
   buffers. In the tile these inputs come from registers on the same clock tree. The layout
-  has not been run again, because neither the constraints nor the repair limit may be changed
-  to pass it.
+  has not been run again. The constraints stay as specified, and the flow offers no setting
+  for the repair limit.
 
 Features not built yet
 ----------------------
@@ -79,7 +79,11 @@ Features not built yet
   results). ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_sec`` and ``lmg_red_ctx`` at 256
   contexts are too large to lay out on this machine. ``lmg_rx_unpack``, the register block
   (``lmg_regs``, ``lmg_red_regs`` and ``lmg_apb_bridge``) and ``lmg_red_ctx`` at 16 contexts
-  have not been laid out yet.
+  have not been laid out yet. Of the units of ``PNR_UNITS``, ``lmg_lsm``, ``lmg_red_lane``
+  and the ``lmg_fec`` encoder are routed and meet setup and hold at both corners. The layout
+  of ``lmg_crc`` was ended by signal 9 in detailed routing at 4.5 GB while the machine was
+  short of memory, and ``lmg_replay``, ``lmg_red_out``, the ``lmg_crc`` checker and the
+  ``lmg_fec`` decoder have no finished layout.
 * No top-level test has run on a synthesized netlist. Gate-level simulation (``make
   gatesim``) runs a unit testbench on the netlist of every unit of ``PNR_UNITS`` instead. The
   tile's netlist will hold at least 5.3 million cells, and at the rate measured on

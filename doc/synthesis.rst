@@ -640,7 +640,34 @@ and hold slack are at least 0 at WC and BC after clock tree synthesis and routin
 Cells and area exclude the filler cells and include tap cells, clock buffers and the buffers
 of timing repair. Slack is in picoseconds.
 
-LAYOUT_TABLE
+============================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
+Unit (make target)                           Cells  Area (um2) Util. (%) Setup WC Hold WC Setup BC Hold BC Routed nets DRC Result
+============================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
+``lmg_lsm`` (``make pnr-lmg_lsm``)           1,637  189.2      39.2      575.1    10.3    783.1    30.9    1,545       0   Pass
+``lmg_red_lane`` (``make pnr-lmg_red_lane``) 7,845  957.3      36.3      213.2    19.9    905.6    30.2    7,252       0   Pass
+``lmg_fec`` encoder (``make pnr-lmg_fec``)   14,261 2,069.7    41.0      920.2    26.0    1,184.7  42.3    14,256      0   Pass
+============================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
+
+Every signal net with two or more pins is routed in each layout of the table. The
+``lmg_lsm`` run took 3.4 minutes at a peak of 1.9 GB, the ``lmg_red_lane`` run 18.3 minutes
+at 3.5 GB and the ``lmg_fec`` encoder run 27.5 minutes at 5.7 GB, on a machine shared with
+other jobs.
+
+The following layouts did not finish:
+
+=============================================== ==================== ==================================
+Unit (make target)                              Stopped in           Reason
+=============================================== ==================== ==================================
+``lmg_phy_adapt`` (``make pnr-lmg_phy_adapt``)  Clock tree synthesis Hold repair on the input registers
+                                                                     reached the flow's limit on added
+                                                                     buffers (see the known issues)
+``lmg_crc`` (``make pnr-lmg_crc``)              Detailed routing     Ended by signal 9 at 4.5 GB while
+                                                                     the machine was short of memory
+``lmg_replay`` (``make pnr-lmg_replay``)        Not finished         Started last, still running when
+                                                                     these figures were written
+``lmg_red_out``, ``lmg_crc`` checker and        Not started          The layouts run one at a time and
+``lmg_fec`` decoder                                                  these had not started
+=============================================== ==================== ==================================
 
 The following units are not laid out:
 
