@@ -305,6 +305,29 @@ gatesim-rtl:
 	$(foreach u,$(GATESIM_UNITS),GATESIM_TIMEOUT=$(GATESIM_TIMEOUT) dv/gate/run.sh rtl $(u) \
 	  $(BUILD)/gate/$(u)/rtl rtl/lmg_default.f &&) true
 
+# Top-level tests of the default build with the synthesized netlists of small units in port 0
+# of tile A, in Verilator with the cell models. Every other port stays on the RTL.
+GATETOP_LEAVES  ?= lmg_lsm lmg_phy_adapt lmg_crc lmg_crc/check lmg_fec lmg_fec/decode lmg_replay
+GATETOP_TESTS   ?= smoke burst12
+GATETOP_TIMEOUT ?= 3600
+GATETOP_BUILD    = $(BUILD)/gatetop
+GATETOP_SRC      = $(addprefix $(GATETOP_BUILD)/,lmg_probe_gate.sv lmg_port_gate.sv lmg_tile_gate.sv \
+                     $(foreach l,$(GATETOP_LEAVES),$(call leaf_name,$(l))_gate.v))
+GATETOP_VARS     = TOP_CFG=default TOP_BUILD=$(GATETOP_BUILD) TOP_RTL_LIST=$(GATETOP_BUILD)/files.f \
+                   TOP_TB_SRC='$(filter-out dv/top/tb_top.sv,$(TOP_TB_SRC)) $(GATETOP_SRC) \
+                   $(GATETOP_BUILD)/tb_top.sv' TOP_TIMEOUT=$(GATETOP_TIMEOUT)
+
+.PHONY: gatesim-top gatesim-top-sources gatesim-top-build
+gatesim-top-sources:
+	@$(MAKE) --no-print-directory -j$(SYN_LEAF_JOBS) \
+	  $(foreach l,$(GATETOP_LEAVES),$(SYN_LEAF_DIR)/$(call leaf_name,$(l)).v)
+	GATETOP_MODELS='$(ASAP7_CELL_MODELS) $(RAM_MODELS)' dv/gate/gatetop.sh $(GATETOP_BUILD) \
+	  $(SYN_LEAF_DIR) $(GATETOP_LEAVES)
+gatesim-top-build: gatesim-top-sources $(BUILD)/venv/.done
+	@$(MAKE) --no-print-directory top-build top-vectors $(GATETOP_VARS)
+gatesim-top: gatesim-top-build
+	@$(MAKE) --no-print-directory -k $(addprefix top-run-,$(GATETOP_TESTS)) $(GATETOP_VARS)
+
 # Mutant runs, each planted in its own copy under build/mutants
 .PHONY: mutants ci
 mutants: $(BUILD)/venv/.done
