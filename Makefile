@@ -325,6 +325,8 @@ gatesim-top-sources:
 	  $(SYN_LEAF_DIR) $(GATETOP_LEAVES)
 gatesim-top-build: gatesim-top-sources $(BUILD)/venv/.done
 	@$(MAKE) --no-print-directory top-build top-vectors $(GATETOP_VARS)
+	@! grep -E '%Warning-WIDTH[A-Z]*: [^:]*(lmg_port_gate\.sv|_gate\.v):' $(GATETOP_BUILD)/verilate.log \
+	  || { echo "gatetop: FAIL: a netlist port differs in width from its connection"; exit 1; }
 gatesim-top: gatesim-top-build
 	@$(MAKE) --no-print-directory -k $(addprefix top-run-,$(GATETOP_TESTS)) $(GATETOP_VARS)
 

@@ -58,8 +58,13 @@ Features not built yet
   and ``lmg_replay``) instead. The tile's netlist will hold at least 5.3 million cells, and
   at the rate measured on ``lmg_crc`` Icarus would need about 60 GB to compile one tile and
   23 GB to run it, while the top-level test runs two. ``make synth`` has not produced the
-  tile's netlist either. The ``lmg_crc`` checker and the other units have not been simulated at
+  tile's netlist either. ``make gatesim-top`` runs ``smoke`` and ``burst12`` with the netlists
+  of seven small units in port 0 of tile A (see the synthesis document, section Gate-level
+  simulation), but it has not completed a run yet. The other units have not been simulated at
   gate level.
+* In ``make gatesim-top`` the replay probes of port 0 of tile A read zero, because a netlist
+  keeps no internal names, so ``lsm_resync_timeout``, ``corner_gbn_queue_full`` and
+  ``corner_nak_third_replay`` cannot run in that build.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------

@@ -33,6 +33,8 @@ Command                         Result
                                 netlist simulated in Icarus (see Gate-level simulation)
 ``make gatesim-UNIT``           The same for one unit
 ``make gatesim-rtl``            The same testbenches on the RTL in Verilator
+``make gatesim-top``            Top-level tests with the netlists of seven units in one
+                                port, in Verilator (see Gate-level simulation)
 =============================== ==========================================================
 
 Two units have a build parameter that selects the receive half. You synthesize it with the
@@ -417,6 +419,59 @@ compiler peaked at 354 MB and the simulator at 134 MB, about 11 KB and 4 KB per 
 rate one tile needs about 60 GB to compile and 23 GB to run, more than this machine has
 (24 GB), and Icarus runs on one thread. The tile also has no netlist yet, because ``make
 synth`` has not completed.
+
+Top-level tests with unit netlists
+""""""""""""""""""""""""""""""""""
+
+Because the tile does not fit in memory at gate level, ``make gatesim-top`` puts the netlists
+of seven small units in place of their RTL in port 0 of tile A of the top-level testbench and
+runs the tests of ``GATETOP_TESTS`` (``smoke`` and ``burst12``) there. The other three ports of
+tile A and the whole of tile B stay on the RTL. Every flit of port 0 therefore crosses the
+netlists on one side of the link and the RTL on the other.
+
+=============================== =================== ================ ==========================
+Unit                            Netlist             Instance         Cells
+=============================== =================== ================ ==========================
+``lmg_lsm``                     ``base``            ``u_lsm``        1,292
+``lmg_phy_adapt``               ``base``            ``u_phy_adapt``  60,792
+``lmg_crc``, ``Check`` 0        ``base``            ``u_crc_gen``    31,164
+``lmg_crc``, ``Check`` 1        ``check``           ``u_crc_chk``    40,376
+``lmg_fec``, ``Decode`` 0       ``base``            ``u_fec_enc``    10,559
+``lmg_fec``, ``Decode`` 1       ``decode``          ``u_fec_dec``    45,844
+``lmg_replay``                  ``base``            ``u_replay``     13,964 and 8 macros
+=============================== =================== ================ ==========================
+
+The netlists are those of the leaf runs of the bottom-up synthesis (``build/syn/leaves/``,
+copied from ``build/syn/results/asap7/UNIT/VARIANT/1_2_yosys.v``), and the target synthesizes
+a unit first when its netlist is missing or older than the RTL. ``dv/gate/gatetop.sh`` then
+writes into ``build/gatetop/`` a copy of each netlist whose module name carries the suffix
+``_gate``, so that it cannot clash with the RTL module of the same name. It also writes a copy
+of ``lmg_port`` that instantiates these modules, a copy of ``lmg_tile`` whose port 0 is that
+copy and a copy of ``tb_top.sv`` whose tile A is that tile. Nothing in ``rtl/`` changes. The
+netlist ports are flat vectors where the RTL has packed structs, and they are connected by
+name. The target fails when Verilator reports a width difference on any of them.
+
+Verilator 5.052 runs the cell models of ``ASAP7_CELL_MODELS`` unmodified, including their
+sequential primitives, and the macro models of ``syn/models/``. It ignores the specify blocks,
+so the run is zero-delay. The testbench is built with the flags of ``make top-bin-default``
+and runs with ``+verilator+rand+reset+2``, so a flip-flop of a netlist starts at a random value
+like any register of the RTL. Verilator has no X, so this run checks behaviour and not X
+propagation, which the unit testbenches in Icarus check.
+
+A netlist keeps none of the internal names that the testbench probes. In port 0 of tile A the
+link state is read from the port's link control, which carries the same state, and the replay
+probes (unacknowledged flits and the cause of a go-back-N pass) read zero. The tests that check
+those probes (``lsm_resync_timeout``, ``corner_gbn_queue_full`` and
+``corner_nak_third_replay``) are therefore not run in this build. The covergroups of the
+testbench are bound to tile B only. You can choose other tests or fewer netlists on the
+command line::
+
+   make gatesim-top
+   make gatesim-top GATETOP_LEAVES="lmg_crc lmg_crc/check" GATETOP_TESTS=smoke
+
+The build takes longer than ``make top-bin-default``, because Verilator compiles every cell
+of the netlists as well. ``make gatesim-top`` has not completed a run yet, so no result is
+given here.
 
 Constraints
 -----------

@@ -15,7 +15,7 @@ fail() {
   exit 1
 }
 
-# Module names of the port instances that a leaf replaces
+# Port instance that each netlist replaces
 declare -A instances=(
   [lmg_replay]=u_replay
   [lmg_crc]=u_crc_gen
