@@ -306,11 +306,18 @@ gatesim-rtl:
 	  $(BUILD)/gate/$(u)/rtl rtl/lmg_default.f &&) true
 
 # Top-level tests of the default build with the synthesized netlists of small units in port 0
-# of tile A, in Verilator with the cell models. Every other port stays on the RTL.
+# of tile A, in Verilator, with the cells expanded from their Liberty functions. Every other
+# port stays on the RTL.
 GATETOP_LEAVES  ?= lmg_lsm lmg_phy_adapt lmg_crc lmg_crc/check lmg_fec lmg_fec/decode lmg_replay
 GATETOP_TESTS   ?= smoke burst12
 GATETOP_TIMEOUT ?= 3600
 GATETOP_BUILD    = $(BUILD)/gatetop
+ASAP7_LIBERTY    = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
+                     AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
+                     OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib \
+                     SIMPLE_RVT_TT_nldm_211120.lib.gz)
+RAM_LIBERTY      = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,fakeram7_64x256.lib \
+                     fakeram7_256x256.lib fakeram7_2048x39.lib)
 GATETOP_SRC      = $(addprefix $(GATETOP_BUILD)/,lmg_probe_gate.sv lmg_port_gate.sv lmg_tile_gate.sv \
                      $(foreach l,$(GATETOP_LEAVES),$(call leaf_name,$(l))_gate.v))
 GATETOP_VARS     = TOP_CFG=default TOP_BUILD=$(GATETOP_BUILD) TOP_RTL_LIST=$(GATETOP_BUILD)/files.f \
@@ -321,8 +328,8 @@ GATETOP_VARS     = TOP_CFG=default TOP_BUILD=$(GATETOP_BUILD) TOP_RTL_LIST=$(GAT
 gatesim-top-sources:
 	@$(MAKE) --no-print-directory -j$(SYN_LEAF_JOBS) \
 	  $(foreach l,$(GATETOP_LEAVES),$(SYN_LEAF_DIR)/$(call leaf_name,$(l)).v)
-	GATETOP_MODELS='$(ASAP7_CELL_MODELS) $(RAM_MODELS)' dv/gate/gatetop.sh $(GATETOP_BUILD) \
-	  $(SYN_LEAF_DIR) $(GATETOP_LEAVES)
+	GATETOP_LIBERTY='$(ASAP7_LIBERTY)' GATETOP_MACRO_LIBERTY='$(RAM_LIBERTY)' \
+	  GATETOP_MODELS='$(RAM_MODELS)' dv/gate/gatetop.sh $(GATETOP_BUILD) $(SYN_LEAF_DIR) $(GATETOP_LEAVES)
 gatesim-top-build: gatesim-top-sources $(BUILD)/venv/.done
 	@$(MAKE) --no-print-directory top-build top-vectors $(GATETOP_VARS)
 	@! grep -E '%Warning-WIDTH[A-Z]*: [^:]*(lmg_port_gate\.sv|_gate\.v):' $(GATETOP_BUILD)/verilate.log \

@@ -62,6 +62,11 @@ Features not built yet
   of seven small units in port 0 of tile A (see the synthesis document, section Gate-level
   simulation), but it has not completed a run yet. The other units have not been simulated at
   gate level.
+* Verilator 5.052 mis-simulates the flip-flop models of the platform with asynchronous set
+  and reset (``DFFASRHQNx1``), which take the new value of the flip-flop before them on the
+  same clock edge. ``make gatesim-top`` therefore expands the cells from their Liberty
+  functions with Yosys and does not run the cell models themselves. ``make gatesim`` runs the
+  cell models in Icarus and is not affected.
 * In ``make gatesim-top`` the replay probes of port 0 of tile A read zero, because a netlist
   keeps no internal names, so ``lsm_resync_timeout``, ``corner_gbn_queue_full`` and
   ``corner_nak_third_replay`` cannot run in that build.

@@ -444,19 +444,25 @@ Unit                            Netlist             Instance         Cells
 The netlists are those of the leaf runs of the bottom-up synthesis (``build/syn/leaves/``,
 copied from ``build/syn/results/asap7/UNIT/VARIANT/1_2_yosys.v``), and the target synthesizes
 a unit first when its netlist is missing or older than the RTL. ``dv/gate/gatetop.sh`` then
-writes into ``build/gatetop/`` a copy of each netlist whose module name carries the suffix
-``_gate``, so that it cannot clash with the RTL module of the same name. It also writes a copy
+writes into ``build/gatetop/`` a flattened copy of each netlist (see below) whose module name
+carries the suffix ``_gate``, so that it cannot clash with the RTL module of the same name. It also writes a copy
 of ``lmg_port`` that instantiates these modules, a copy of ``lmg_tile`` whose port 0 is that
 copy and a copy of ``tb_top.sv`` whose tile A is that tile. Nothing in ``rtl/`` changes. The
 netlist ports are flat vectors where the RTL has packed structs, and they are connected by
 name. The target fails when Verilator reports a width difference on any of them.
 
-Verilator 5.052 runs the cell models of ``ASAP7_CELL_MODELS`` unmodified, including their
-sequential primitives, and the macro models of ``syn/models/``. It ignores the specify blocks,
-so the run is zero-delay. The testbench is built with the flags of ``make top-bin-default``
-and runs with ``+verilator+rand+reset+2``, so a flip-flop of a netlist starts at a random value
-like any register of the RTL. Verilator has no X, so this run checks behaviour and not X
-propagation, which the unit testbenches in Icarus check.
+Verilator 5.052 reads the cell models of ``ASAP7_CELL_MODELS``, but it does not simulate
+them correctly. A flip-flop with asynchronous set and reset (``DFFASRHQNx1``) takes the new
+value of the flip-flop that feeds it on the same clock edge, and the ``lmg_crc`` netlist then
+fails its own unit testbench with every half one cycle early. ``dv/gate/gatetop.sh`` therefore
+expands every cell into plain logic and flip-flops with Yosys, from the functions in the
+Liberty files of the platform (``read_liberty -ignore_miss_func``, then ``flatten``), and
+keeps the macros as instances of the models in ``syn/models/``. Expanded in this way, the
+``lmg_crc`` netlist passes its unit testbench in Verilator. The run is zero-delay. The
+testbench is built with the flags of ``make top-bin-default`` and runs with
+``+verilator+rand+reset+2``, so a flip-flop of a netlist starts at a random value like any
+register of the RTL. Verilator has no X, so this run checks behaviour and not X propagation,
+which the unit testbenches in Icarus check.
 
 A netlist keeps none of the internal names that the testbench probes. In port 0 of tile A the
 link state is read from the port's link control, which carries the same state, and the replay

@@ -27,17 +27,24 @@ declare -A instances=(
 )
 
 # Check tools and sources
-for tool in perl sed; do
+for tool in perl sed yosys; do
   command -v "$tool" > /dev/null || fail "$tool not found"
 done
 for file in rtl/lmg_port.sv rtl/lmg_tile.sv dv/top/tb_top.sv rtl/lmg_default.f; do
   [ -s "$file" ] || fail "missing $file"
 done
 [ "${#leaves[@]}" -gt 0 ] || fail "no units given"
+[ -n "${GATETOP_LIBERTY:-}" ] || fail "no cell libraries given (GATETOP_LIBERTY)"
+for file in ${GATETOP_LIBERTY} ${GATETOP_MACRO_LIBERTY:-}; do
+  [ -s "$file" ] || fail "missing $file"
+done
 rm -rf "$out"
 mkdir -p "$out"
 
-# Rename every netlist module with a _gate suffix
+# Flatten every netlist into plain logic and flip-flops, renamed with a _gate suffix. Verilator
+# 5.052 lets a flip-flop model with asynchronous set and reset see the new value of a flip-flop
+# on the same clock, so the cells are expanded from the functions of their Liberty files
+# instead. The macros stay as instances of the models in syn/models.
 cp rtl/lmg_port.sv "$out/lmg_port_gate.sv"
 for leaf in "${leaves[@]}"; do
   name=${leaf//\//_}
@@ -45,7 +52,13 @@ for leaf in "${leaves[@]}"; do
   [ -n "$instance" ] || fail "no port instance for $leaf"
   netlist=$netlists/$name.v
   [ -s "$netlist" ] || fail "missing $netlist"
-  sed "s/^module $name(/module ${name}_gate(/" "$netlist" > "$out/${name}_gate.v"
+  echo "gatetop: flattening $netlist"
+  TMPDIR=/tmp yosys -q -l "$out/${name}_yosys.log" -p "read_liberty -ignore_miss_func $GATETOP_LIBERTY" \
+    ${GATETOP_MACRO_LIBERTY:+-p "read_liberty -lib $GATETOP_MACRO_LIBERTY"} \
+    -p "read_verilog $netlist" -p "hierarchy -top $name" -p "flatten" -p "hierarchy -top $name" \
+    -p "rename $name ${name}_gate" -p "write_verilog -noattr $out/${name}_gate.v" > /dev/null \
+    || fail "yosys on $netlist (log $out/${name}_yosys.log)"
+  rm -f "$out/${name}_yosys.log"
   [ "$(grep -c '^module ' "$out/${name}_gate.v")" = 1 ] && grep -q "^module ${name}_gate(" "$out/${name}_gate.v" \
     || fail "$netlist is not one module named $name"
   echo "gatetop: $leaf netlist as ${name}_gate, instance $instance of port 0 in tile A"
@@ -117,7 +130,6 @@ fi
 
 # Write the file list: RTL, copies, netlists, cell and macro models
 {
-  echo "-Wno-SPECIFYIGN"
   echo "-Wno-TIMESCALEMOD"
   cat rtl/lmg_default.f
   for model in ${GATETOP_MODELS:-}; do
@@ -130,7 +142,6 @@ fi
   echo '`verilator_config'
   echo 'no_inline -module "lmg_port_gate"'
 } > "$out/gate.vlt"
-[ -n "${GATETOP_MODELS:-}" ] || fail "no cell models given (GATETOP_MODELS)"
 
 # Replace only the files that changed, so that an unchanged netlist does not rebuild the testbench
 for file in "$out"/*; do

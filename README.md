@@ -138,4 +138,4 @@ build. See `doc/known_issues.rst` for what is not met.
 | The same, parts of units too large to run whole (`lmg_red_lane`, `lmg_red_stage`, `lmg_sec_aes_pipe`, `lmg_sec_ghash`) | at least 0 ps | -19.9 ps (`lmg_red_stage`, TNS -73.6 ps, from an input with the 30% input delay), missed; `lmg_red_lane` 274.6 ps | 330.8 ps (`lmg_sec_aes_pipe`), 878.6 ps (`lmg_sec_ghash`) | `make synth-UNIT` |
 | The same, `lmg_red_ctx`, `lmg_red_gate`, `lmg_red_alu` and `lmg_sec` | at least 0 ps | `lmg_red_alu` bottom-up -94.4 ps (TNS -16,204.8 ps, `make synth-bottom-up-lmg_red_alu`, before the carry select), missed; `lmg_red_ctx` not finished (stopped after 44 minutes in ABC on its second run), `lmg_red_gate` alone synthesized but its timing did not finish, see `doc/synthesis.rst` | `lmg_sec` not finished (ended at 7.1 GB) and not run again | `make synth-UNIT` |
 | Synthesized netlist in Icarus, from X: every control output known after reset, and one test | pass | units of `make pnr` only: `lmg_crc` and `lmg_replay` pass; no top-level test, the tile is too large for Icarus | not run | `make gatesim` |
-| Top-level tests `smoke` and `burst12` with the netlists of `lmg_lsm`, `lmg_phy_adapt`, `lmg_crc` (both), `lmg_fec` (both) and `lmg_replay` in port 0 of tile A, in Verilator | pass | not completed yet (see the synthesis document, section Gate-level simulation) | not run | `make gatesim-top` |
+| Top-level tests `smoke` and `burst12` with the netlists of `lmg_lsm`, `lmg_phy_adapt`, `lmg_crc` (both), `lmg_fec` (both) and `lmg_replay` in port 0 of tile A, in Verilator with the cells expanded from their Liberty functions | pass | not completed yet (see the synthesis document, section Gate-level simulation) | not run | `make gatesim-top` |
