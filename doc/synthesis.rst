@@ -477,7 +477,9 @@ command line::
 
 The build takes longer than ``make top-bin-default``, because Verilator compiles every cell
 of the netlists as well. ``make gatesim-top`` has not completed a run yet, so no result is
-given here.
+given here. Its one build so far (``make gatesim-top-build``, beside other jobs on a 24 GB
+machine) ended when Verilator was killed with signal 9, after a front-end pass that had
+allocated 7.5 GB.
 
 Constraints
 -----------
