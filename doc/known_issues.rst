@@ -60,7 +60,7 @@ Features not built yet
   23 GB to run it, while the top-level test runs two. ``make synth`` has not produced the
   tile's netlist either. ``make gatesim-top`` runs ``smoke`` and ``burst12`` with the netlists
   of seven small units in port 0 of tile A (see the synthesis document, section Gate-level
-  simulation), but it has not completed a run yet, because its one build so far was
+  simulation), but it has not completed a run yet, because Verilator was killed with signal 9
   killed by the machine. The other units have not been simulated at
   gate level.
 * Verilator 5.052 mis-simulates the flip-flop models of the platform with asynchronous set
