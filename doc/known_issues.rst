@@ -95,6 +95,18 @@ Features not built yet
   tile's netlist will hold at least 5.3 million cells, and at the rate measured on
   ``lmg_crc`` Icarus would need about 60 GB to compile one tile and 23 GB to run it, while
   the top-level test runs two. ``make synth`` has not produced the tile's netlist either.
+  ``make gatesim-top`` runs ``smoke`` and ``burst12`` with the netlists
+  of seven small units in port 0 of tile A (see the synthesis document, section Gate-level
+  simulation), but it has not completed a run yet, because Verilator was killed with signal 9
+  in its one build so far. The other units have not been simulated at gate level.
+* Verilator 5.052 mis-simulates the flip-flop models of the platform with asynchronous set
+  and reset (``DFFASRHQNx1``), which take the new value of the flip-flop before them on the
+  same clock edge. ``make gatesim-top`` therefore expands the cells from their Liberty
+  functions with Yosys and does not run the cell models themselves. ``make gatesim`` runs the
+  cell models in Icarus and is not affected.
+* In ``make gatesim-top`` the replay probes of port 0 of tile A read zero, because a netlist
+  keeps no internal names, so ``lsm_resync_timeout``, ``corner_gbn_queue_full`` and
+  ``corner_nak_third_replay`` cannot run in that build.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
