@@ -27,19 +27,6 @@ Missed targets and failing tests
   32 lanes into the first stage of the integer lane. That is the figure of the second attempt,
   in which the lane forms the high half of its sum for both carries. The first measured
   -103.4 ps. In the tile that input comes from a register and carries no input delay.
-* ``gate_lmg_fec`` (``make gatesim-lmg_fec``) fails because ``out_half.second`` of the FEC
-  encoder's synthesized netlist is X from reset until the first half reaches the output
-  (cycles 1 to 5 of the test). That flag is not reset in the encoder, as it was not in the CRC
-  generator before its fix. Every other control output is known in every cycle, and every
-  half passes its checks. The RTL run in Verilator passes, because Verilator has no X.
-  ``dv/gate/run.sh`` reports the netlist run as a known failure.
-* ``gate_lmg_red_out`` (``make gatesim-lmg_red_out``) fails because ``free_context`` of the
-  result stage's synthesized netlist is X in cycles 5 to 14, from reset release until the
-  first beat has passed the checksum stage. The output is reset, but it is loaded in every
-  cycle from ``check_tag_q``, which is not reset, so the reset value lasts one cycle. Loading
-  it only on ``accept`` would keep it known. Every other control output is known in every
-  cycle, and the directed test sees its 3 results, 1 rewind and 1 poisoned result. The RTL
-  run in Verilator passes.
 * The layout of ``lmg_phy_adapt`` (``make pnr-lmg_phy_adapt``) stops in clock tree synthesis.
   Hold repair found 2,381 end points with negative hold slack, the worst -237 ps, all on
   registers that take an input port through little or no logic (``in_data`` of the receive

@@ -1032,14 +1032,12 @@ Unit (testbench)           ``make gatesim``                 ``make gatesim-rtl``
 ========================== ================================ ======================================
 ``lmg_crc``                PASS                             PASS
 ``lmg_crc`` checker        PASS                             PASS
-``lmg_fec`` encoder        FAIL, ``out_half.second`` X in   PASS
-                           cycles 1 to 5 (known issue)
+``lmg_fec`` encoder        PASS                             PASS
 ``lmg_fec`` decoder        PASS                             PASS
 ``lmg_lsm``                PASS                             PASS
 ``lmg_phy_adapt``          PASS                             PASS
 ``lmg_replay``             PASS                             PASS
-``lmg_red_out``            FAIL, ``free_context`` X in      PASS
-                           cycles 5 to 14 (known issue)
+``lmg_red_out``            PASS                             PASS
 ``lmg_red_lane``           PASS                             PASS
 ========================== ================================ ======================================
 

@@ -89,6 +89,7 @@ module tb_gate_red_out;
   integer residues = 0;
   integer poisoned = 0;
   integer stalls = 0;
+  logic [NumPorts-1:0] result_valid_q = '0;
 
   always @(negedge clk) begin
     if (checking) begin
@@ -101,9 +102,10 @@ module tb_gate_red_out;
       check_known(6, "poisoned_event", $isunknown(poisoned_event), cycle);
       check_known(7, "result_event", $isunknown(result_event), cycle);
       if (rst_n) begin
+        // The result event is counted one cycle after the push
         if (result_event === 1'b1) begin
           results = results + 1;
-          if (result_valid !== PortMask) fail($sformatf("result to ports %b", result_valid));
+          if (result_valid_q !== PortMask) fail($sformatf("result to ports %b", result_valid_q));
         end
         if (free_valid === 1'b1) frees = frees + 1;
         if (rewind === 1'b1) rewinds = rewinds + 1;
@@ -111,6 +113,7 @@ module tb_gate_red_out;
         if (poisoned_event === 1'b1) poisoned = poisoned + 1;
         if (stall === 1'b1) stalls = stalls + 1;
       end
+      result_valid_q = result_valid;
     end
   end
 
