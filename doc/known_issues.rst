@@ -45,9 +45,12 @@ Features not built yet
   timed with leaf models). The worst path runs from a context clear of the register block
   through ``lmg_red_ctx`` into its discard counter, and ``lmg_red_ctx_table``, ``lmg_tx_pack``
   and ``lmg_rx_order`` also miss by 73.3, 41.3 and 33.7 ps on boundary paths. These paths have
-  not been fixed. The run predates the replay unit's RAM read change, the receive ordering
-  clean-ups and the context write of ``lmg_red_regs``, which now drives the context clear from
-  a register. The one-run synthesis (``make synth-lmg_tile``) was stopped in technology mapping
+  been changed since, at their cause: the context write of ``lmg_red_regs`` and its clear now
+  come from registers, ``lmg_red_ctx`` drives its event counts from registers and moves a ring
+  tail from its stage registers, ``lmg_red_out`` registers its events, the transmit gearbox
+  loads only an empty flit register so that ``flit_ready`` reaches only its valid flag, and
+  the unpacker of ``lmg_rx_order`` takes the reorder output inside the unit outside the
+  security build. The whole tile has not been timed again after these changes. The one-run synthesis (``make synth-lmg_tile``) was stopped in technology mapping
   at 9.3 GB after 49 minutes. Of the units,
   ``lmg_tx_pack``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker, ``lmg_phy_adapt`` and
   ``lmg_red_out`` meet setup at both corners after synthesis (``make synth-UNIT``), and so do
@@ -61,10 +64,13 @@ Features not built yet
   by 94.4 ps on a path from the input ``alu_req``, which drives 129 pins without a buffer
   because synthesis leaves fan-out repair to placement. That run predates the carry select of
   the integer lane.
-  ``lmg_rx_order`` meets setup at WC by 0.4 ps (``make synth-lmg_rx_order``), with no margin,
-  after its unpacker was changed to frame every slot of a flit at once. That run predates the
-  back-to-back presentation of the reorder unit under the in-order check, which has not been
-  synthesized.
+  ``lmg_rx_order`` run alone misses setup at WC by 120.0 ps (TNS -1,238.0 ps, ``make
+  synth-lmg_rx_order``) on paths from the input ``check_enable``, which carries the 30% input
+  delay there, through the unpacker input select into ``out_done`` of the unpacker. In the
+  tile ``check_enable`` is a constant of the build, so the path does not exist there, but the
+  figure of the unit run stands until the select is a parameter. ``lmg_tx_pack`` run alone
+  meets setup at WC by 102.2 ps (``make synth-lmg_tx_pack``), on a path from ``ack_point``
+  into the credit check.
   ``lmg_sec`` and ``lmg_red_ctx`` did not finish synthesis (the second run of ``lmg_red_ctx``,
   with the ABC area script, was stopped after 44 minutes in ABC mapping), and the timing of
   ``lmg_red_gate`` run alone did not finish, so their timing is not known.
@@ -75,8 +81,11 @@ Features not built yet
   have not been laid out yet. Of the units of ``PNR_UNITS``, ``lmg_lsm``, ``lmg_red_lane``
   and the ``lmg_fec`` encoder are routed and meet setup and hold at both corners. The layout
   of ``lmg_crc`` was ended by signal 9 in detailed routing at 4.5 GB while the machine was
-  short of memory, and ``lmg_replay``, ``lmg_red_out``, the ``lmg_crc`` checker and the
-  ``lmg_fec`` decoder have no finished layout.
+  short of memory. The layout of ``lmg_replay`` stops in power grid generation at PDN-0179 and
+  that of ``lmg_red_out`` in pin placement at PPL-0024, because its pins do not fit on the
+  edge of the die at the configured utilization. Each of these two was tried once. The
+  ``lmg_crc`` checker and the ``lmg_fec`` decoder were stopped to free memory and have no
+  finished layout.
 * No top-level test has run on a synthesized netlist. Gate-level simulation (``make
   gatesim``) runs a unit testbench on the netlist of every unit of ``PNR_UNITS`` instead. The
   tile's netlist will hold at least 5.3 million cells, and at the rate measured on
@@ -97,6 +106,21 @@ Features not built yet
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
+
+* The receive stream banks of the security unit rely on a RAM output that holds its word
+  until the next read of the same macro, even across writes to it. The simulation models of
+  the wrapper keep this, but a RAM that passes write data through to its output would break
+  it.
+* Paths between the leaves of the reduction engine that are still long after synthesis, by
+  reading of the RTL, and have not been cut: the gate drives ``commit_valid``, ``rd_valid``
+  and ``rd_slot`` from 256-to-1 reads and an add into the table's issue pointers and the
+  staging RAM's write schedule, which drives ``written_valid`` back into the table; a context
+  clear reaches ``written_valid`` through the staging RAM; the staging RAM read feeds the
+  gate's rank gather and checksum add; and the table's ``ready`` is combinational from the
+  configuration. None of them has a figure, because the whole tile has not been timed since.
+* A register copy of ``tag_in`` per lane group in ``lmg_red_stage`` does not survive
+  synthesis, because Yosys merges identical flops even with a keep attribute, so the fan-out
+  of that input is left to placement.
 
 * Timing with leaf models (``make synth-models-DESIGN`` and ``make synth``) takes the setup
   and hold margins of a leaf with slow inputs at the worst input slew over its instances, so
