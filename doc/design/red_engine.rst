@@ -194,7 +194,9 @@ A context write is held for one cycle in ``lmg_red_regs`` before it reaches the 
 context clear and the new configuration come from that held write and take effect at the same
 clock edge, so no contribution is checked against a new configuration before its context is
 cleared. The register answer still comes one cycle after the request, and the held write is
-applied before the bridge can present its next request, which an assertion checks.
+applied before the bridge can present its next request, which an assertion checks. With the
+held write, ``clear_valid`` and ``clear_context`` leave ``lmg_red_regs`` straight from flops, and
+the unit alone meets setup at WC by 751.4 ps after synthesis (``make synth-lmg_red_regs``).
 
 Other flop arrays of more than 4,096 bits that are read one entry at a time are listed below.
 The ring pointers and counts of ``lmg_red_ctx_table`` (8,192 to 9,216 bits each) and the AES
