@@ -94,27 +94,29 @@ at once into one folder. ccache (in `build/ccache`) shares compiled objects betw
 mutant copies. Yosys checks the reduction lane and the AES pipeline once on their own,
 including that no input reaches an output without passing a register, and reads them as black boxes in the whole build, which hides no loop.
 
-The last `.ci/run`, on an eight-core machine, took 21 minutes (1,240 seconds in `make ci`) and
-146 minutes of processor time, measured by `make ci`, which prints both for every stage. Stages
-overlap, so their times add up to more than the whole run. Every test and check passed with no
-known failure, and the memory of all CI processes peaked at 14.3 GB.
+The last `.ci/run`, on an eight-core machine, took 33 minutes (1,942 seconds in `make ci`) and
+194 minutes of processor time, measured by `make ci`, which prints both for every stage. It
+ran beside a whole-tile synthesis, so its stage times are longer than on an idle machine. Stages
+overlap, so their times add up to more than the whole run. Every test and check passed, with one
+known failure (`sec_rx_key_refusal`, see `doc/known_issues.rst`), and the memory of all CI
+processes peaked at 14.0 GB.
 
 | Stage | Runs beside | Time (s) | Processor time (s) |
 | --- | --- | --- | --- |
-| Security build testbench (`build-sec`) | every stage but coverage | 526 | 1,369 |
-| Lint of three builds (`lint`) | builds | 168 | 168 |
-| Proofs (`formal`) | builds | 164 | 195 |
-| Elaboration of the default and link builds (`elab`) | builds | 188 | 234 |
-| Unit testbenches (`build-units`) | security build, lint, formal, elab | 155 | 561 |
-| Default and link testbenches (`build-top`) | security build and its elaboration | 498 | 1,452 |
-| Unit, link and default tests (`test-main`) | mutants, security build tests | 583 | 1,279 |
-| Mutants (`mutants`) | every test | 482 | 1,645 |
-| Security build tests (`test-sec`) | `test-main`, mutants | 570 | 1,452 |
-| Security build elaboration (`elab-sec`) | every build | 424 | 427 |
-| Coverage (`coverage`) | nothing | 4 | 4 |
+| Security build testbench (`build-sec`) | every stage but coverage | 700 | 1,575 |
+| Lint of three builds (`lint`) | builds | 210 | 189 |
+| Proofs (`formal`) | builds | 200 | 206 |
+| Elaboration of the default and link builds (`elab`) | builds | 254 | 285 |
+| Unit testbenches (`build-units`) | security build, lint, formal, elab | 194 | 599 |
+| Default and link testbenches (`build-top`) | security build and its elaboration | 705 | 1,721 |
+| Unit, link and default tests (`test-main`) | mutants, security build tests | 1,036 | 1,966 |
+| Mutants (`mutants`) | every test | 743 | 2,249 |
+| Security build tests (`test-sec`) | `test-main`, mutants | 1,097 | 2,506 |
+| Security build elaboration (`elab-sec`) | every build | 382 | 309 |
+| Coverage (`coverage`) | nothing | 7 | 6 |
 
 The run has not been timed on a two-core machine. Its processor time divided by two is about
-73 minutes, within the 120-minute limit.
+97 minutes, within the 120-minute limit.
 
 ## Measured results
 
