@@ -41,16 +41,22 @@ Missed targets and failing tests
 Features not built yet
 ----------------------
 
-* The tile misses setup at WC after synthesis by 400.4 ps (TNS -2,499.0 ps, ``make synth``,
-  timed with leaf models). The worst path runs from a context clear of the register block
+* Before its boundary paths were registered, the tile missed setup at WC after synthesis by
+  400.4 ps (TNS -2,499.0 ps, ``make synth``, timed with leaf models). The worst path ran from a
+  context clear of the register block
   through ``lmg_red_ctx`` into its discard counter, and ``lmg_red_ctx_table``, ``lmg_tx_pack``
-  and ``lmg_rx_order`` also miss by 73.3, 41.3 and 33.7 ps on boundary paths. These paths have
+  and ``lmg_rx_order`` also missed by 73.3, 41.3 and 33.7 ps on boundary paths. These paths have
   been changed since, at their cause: the context write of ``lmg_red_regs`` and its clear now
   come from registers, ``lmg_red_ctx`` drives its event counts from registers and moves a ring
   tail from its stage registers, ``lmg_red_out`` registers its events, the transmit gearbox
   loads only an empty flit register so that ``flit_ready`` reaches only its valid flag, and
   the unpacker of ``lmg_rx_order`` takes the reorder output inside the unit outside the
-  security build. The whole tile has not been timed again after these changes. The one-run synthesis (``make synth-lmg_tile``) was stopped in technology mapping
+  security build. After these changes the first pass of ``make synth`` gives +66.7 ps at WC
+  (TNS 0, hold +64.7 ps) and +714.3 ps at BC (hold +6.3 ps), on a path into ``written_valid``
+  of ``lmg_red_ctx_table`` through the write schedule of the staging RAM. The first pass uses
+  leaf models timed at their own input slews and has been up to 199 ps optimistic, and the
+  second pass, which gives the figure, was stopped before it finished, so setup closure of the
+  tile is not shown. The one-run synthesis (``make synth-lmg_tile``) was stopped in technology mapping
   at 9.3 GB after 49 minutes. Of the units,
   ``lmg_tx_pack``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker, ``lmg_phy_adapt`` and
   ``lmg_red_out`` meet setup at both corners after synthesis (``make synth-UNIT``), and so do
