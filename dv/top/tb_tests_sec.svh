@@ -721,6 +721,20 @@
       wait_cycles(2);
     end
 
+    // Wait for B to release every flit ahead of the hole. The flits just before the switch can
+    // still be on their way through B when 32 flits are held.
+    start = cycle;
+    reg_read(TileB, port_reg(0, RegSeq), seq_reg);
+    while (int'(seq_reg[25:16]) != hole || sec_under_check(TileB, 0) != 0) begin
+      if (cycle - start > 2000) begin
+        lmg_tb_log::fail($sformatf("sec_rx_key_refusal: release pointer of B at %0d, %0d under check, not at hole %0d within 2000 cycles",
+                                   seq_reg[25:16], sec_under_check(TileB, 0), hole));
+      end
+      wait_cycles(2);
+      reg_read(TileB, port_reg(0, RegSeq), seq_reg);
+    end
+    lmg_tb_log::info($sformatf("sec_rx_key_refusal: release pointer of B reached hole %0d after %0d cycles", hole, cycle - start));
+
     // Check that B holds fresh-slot flits only and last released an old-slot flit
     held = $countones(probe_reorder_held[TileB][0]);
     wrong = sec_backlog(TileA, 0, from, hole, cycle, int'(!fresh));
