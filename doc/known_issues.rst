@@ -17,11 +17,6 @@ Missed targets and failing tests
   against 45.5 flits and 183 cycles now. In the link and default builds goodput at 1e-2 is
   96.8% on mixed VCs and 99.2% on one VC (``make top-run-goodput CFG=link`` and
   ``CFG=default``, seed 1). The test prints where the cycles of each window go.
-* ``sec_rx_key_refusal`` fails in the security build at seed 1 on its own precondition in the
-  second round. Its first round passes, with receive slot 1 refused while 46 flits under it
-  were held and while one was under its tag check, and slot 0 refused as the last released.
-  In the second round B had released only up to sequence 825 of a hole at 860 when the test
-  checked, so the test must wait for the release pointer to reach the hole before it checks.
 * ``lmg_red_stage`` misses setup at the slow corner by 19.9 ps after synthesis (TNS -73.6 ps,
   ``make synth-lmg_red_stage``), on paths from the input ``tag_in`` through its fan-out to the
   32 lanes into the first stage of the integer lane. That is the figure of the second attempt,

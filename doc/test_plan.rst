@@ -675,7 +675,8 @@ Test                         Stimulus and check                                 
                              loaded at both ends, the first new flit under it   refusal
                              is destroyed until released, and A switches to
                              it. Once 32 flits are held behind that hole, B's
-                             release pointer must read the hole, every held
+                             release pointer must reach the hole within 2,000
+                             cycles, every held
                              flit must be under slot 1 (channel log), the
                              flit before the hole under slot 0 and no flit
                              between B's read and release pointers. A
