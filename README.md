@@ -132,7 +132,7 @@ build. See `doc/known_issues.rst` for what is not met.
 | NAK received to first lane word of the replay | at most 24 cycles | 19 cycles | 19 cycles | `make test` (`nak_latency`) |
 | Goodput at a post-FEC flit error rate of 1e-2, one VC | at least 95% of error-free | 99.2% (7.00 granules per cycle error-free) | 99.1% (6.50 granules per cycle error-free, `make top-run-goodput TOP_CFG=sec TOP_ARGS_sec_goodput=+window=20000`); `make test` uses windows too short for the figure | `make test` (`goodput`, 5,000-cycle windows in the security build) |
 | Goodput at a post-FEC flit error rate of 1e-2, mixed VCs | at least 95% of error-free | 96.8% (6.58 granules per cycle error-free) | 96.7% (6.40 granules per cycle error-free, `make top-run-goodput TOP_CFG=sec TOP_ARGS_sec_goodput=+window=20000`); `make test` uses windows too short for the figure | `make test` (`goodput`, 5,000-cycle windows in the security build) |
-| Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,524 flits, 181 destroyed) | none over 20,000 flits (20,233 flits, 20 destroyed); the full size (`make top-run-gbn_1e3 TOP_CFG=sec TOP_ARGS_sec_gbn_1e3=+flits=200000`) has not been run | `make test` (`gbn_1e3`) |
+| Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,524 flits, 181 destroyed) | none (200,232 flits, 181 destroyed, 180 replays, 21 minutes, `make top-run-gbn_1e3 TOP_CFG=sec TOP_ARGS_sec_gbn_1e3=+flits=200000 TOP_TIMEOUT=7200`); `make test` runs 20,000 flits (20,197 flits, 20 destroyed, none) | `make test` (`gbn_1e3`) |
 | Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
 | Reduction results across two error seeds | bit-identical | identical (1,024 results) | identical | `make test` (`red_error_seeds`) |
 | Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | first pass +66.7 ps (TNS 0), hold +64.7 ps; BC setup +714.3 ps, hold +6.3 ps; worst path into `written_valid` of `lmg_red_ctx_table` through the staging RAM's write schedule. This is the first pass with leaf models, which has been up to 199 ps optimistic, and the second pass did not finish, so closure is not shown (see `doc/known_issues.rst`). Before the boundary paths were registered the second pass gave -400.4 ps (TNS -2,499.0 ps); every leaf meets inside; 7,007,786 cells, 424 macros, see `doc/synthesis.rst` | not measured | `make synth` |
