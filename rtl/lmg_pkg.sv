@@ -445,6 +445,15 @@ package lmg_pkg;
     return sum[0];
   endfunction
 
+  // Expand APB4 byte strobes into a bit mask
+  function automatic logic [ApbDataBits-1:0] strobe_mask(input logic [ApbDataBits/8-1:0] strobe);
+    logic [ApbDataBits-1:0] mask;
+    for (int b = 0; b < ApbDataBits / 8; b++) begin
+      mask[8*b+:8] = {8{strobe[b]}};
+    end
+    return mask;
+  endfunction
+
   // Compare sequence numbers within half the space
   function automatic logic seq_before(input logic [SeqBits-1:0] a, input logic [SeqBits-1:0] b);
     logic [SeqBits-1:0] diff;

@@ -112,11 +112,7 @@ module lmg_regs
   assign local_write = core_req && core_write && !is_red && !is_sec;
 
   // Expand byte strobes
-  always_comb begin
-    for (int b = 0; b < 4; b++) begin
-      write_mask[8*b+:8] = {8{core_strb[b]}};
-    end
-  end
+  assign write_mask = strobe_mask(core_strb);
 
   // Current value of the addressed port register that software can write
   always_comb begin

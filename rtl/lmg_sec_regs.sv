@@ -62,9 +62,7 @@ module lmg_sec_regs
   assign slot_offset = reg_req.addr[5:0];
 
   // Expand byte strobes
-  always_comb begin
-    for (int b = 0; b < 4; b++) write_mask[8*b+:8] = {8{reg_req.strb[b]}};
-  end
+  assign write_mask = strobe_mask(reg_req.strb);
 
   always_comb begin
     mapped = 1'b1;
