@@ -1,5 +1,21 @@
-// Known-value check of control outputs
+// Common part of the gate-level testbenches
 
+  // Clock and cycle count
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  integer cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  integer errors = 0;
+
+  // Report one error
+  task automatic fail(input string message);
+    errors = errors + 1;
+    $display("%s: ERROR cycle %0d: %s", TestName, cycle, message);
+  endtask
+
+  // Known-value check of control outputs
   localparam int MaxControls = 32;
 
   string  control_name[MaxControls];

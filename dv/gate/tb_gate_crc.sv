@@ -27,8 +27,6 @@ module tb_gate_crc;
   logic [HalfBits-1:0] input_halves[NumHalves];
   logic [HalfBits-1:0] expected_halves[NumHalves];
 
-  integer cycle;
-  integer errors;
   integer sent;
   integer received;
   integer sent_cycle[NumHalves];
@@ -47,18 +45,6 @@ module tb_gate_crc;
       .out_ctl(out_ctl),
       .crc_error(crc_error)
   );
-
-  // Clock and cycle count
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  // Report one error
-  task automatic fail(input string message);
-    errors = errors + 1;
-    $display("tb_gate_crc: ERROR cycle %0d: %s", cycle, message);
-  endtask
 
   `include "gate_known.svh"
 
@@ -118,8 +104,6 @@ module tb_gate_crc;
   integer gap;
 
   initial begin
-    cycle = 0;
-    errors = 0;
     sent = 0;
     received = 0;
     checking = 1'b0;

@@ -42,21 +42,6 @@ module tb_gate_fec_decode;
       .out_corrected(out_corrected)
   );
 
-  // Clock and cycle count
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  integer cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  integer errors = 0;
-
-  // Report one error
-  task automatic fail(input string message);
-    errors = errors + 1;
-    $display("%s: ERROR cycle %0d: %s", TestName, cycle, message);
-  endtask
-
   `include "gate_known.svh"
 
   // Check the control outputs every cycle from the first reset edge on

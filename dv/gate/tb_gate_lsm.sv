@@ -56,15 +56,6 @@ module tb_gate_lsm;
       .phy_status(phy_status)
   );
 
-  // Clock and cycle count
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  integer cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  integer errors = 0;
-
   `include "gate_known.svh"
 
   // Check every output from the first reset edge on

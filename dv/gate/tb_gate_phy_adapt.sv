@@ -47,15 +47,6 @@ module tb_gate_phy_adapt;
   assign rx_lane_data  = tx_lane_data;
   assign rx_lane_valid = tx_lane_valid;
 
-  // Clock and cycle count
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  integer cycle = 0;
-  always @(posedge clk) cycle <= cycle + 1;
-
-  integer errors = 0;
-
   `include "gate_known.svh"
 
   // Check the control outputs from the first reset edge on
