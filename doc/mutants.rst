@@ -113,7 +113,9 @@ M029    Killed by a new case in ``tb_tx_pack``: VC 0 with weight 2 is refilled u
         while VC 1 waits, and VC 0 must never send more than two messages in a row ahead of a
         waiting VC 1 message.
 M041    The strobe of each byte is copied nine times into an eight-bit slice, and the extra copy
-        is cut off. eqy proved the mutated ``lmg_regs`` equivalent.
+        is cut off. eqy proved the mutated ``lmg_regs`` equivalent. The row has left the
+        table, because its line is gone: the strobe expansion is now ``strobe_mask`` in
+        ``lmg_pkg``.
 M048    Killed by a new bound in ``tb_sec``: a flit that the transmit path does not take within
         2,000 cycles ends the test. Before it, the stalled transmit path left the test waiting
         for the 200,000-cycle watchdog, and the run passed the 300-second wall-clock limit.
