@@ -293,7 +293,8 @@ module lmg_port
   lmg_rx_order #(
     .axis_req_t    (axis_req_t),
     .axis_rsp_t    (axis_rsp_t),
-    .BufferGranules(Cfg.RxBufferGranules)
+    .BufferGranules(Cfg.RxBufferGranules),
+    .Sec           (Cfg.EnableSec)
   ) u_rx_order (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -307,7 +308,6 @@ module lmg_port
     .m_vc_ready   (m_vc_ready),
     .red_granules (red_granules),
     .release_seq  (release_seq),
-    .check_enable (Cfg.EnableSec),
     .stage_ready  (stage_ready),
     .stage_valid  (stage_valid),
     .stage_body   (stage_body),

@@ -5,7 +5,8 @@ module lmg_rx_order
 #(
   parameter type         axis_req_t     = lmg_pkg::lmg_axis_req_t,
   parameter type         axis_rsp_t     = lmg_pkg::lmg_axis_rsp_t,
-  parameter int unsigned BufferGranules = 2048
+  parameter int unsigned BufferGranules = 2048,
+  parameter bit          Sec            = 1'b0
 ) (
   input  logic                              clk,
   input  logic                              rst_n,
@@ -21,7 +22,6 @@ module lmg_rx_order
   input  logic           [      NumVcs-1:0] m_vc_ready,
   output lmg_granule_t   [SlotsPerHalf-1:0] red_granules,
   output logic           [     SeqBits-1:0] release_seq,
-  input  logic                              check_enable,
   input  logic           [             1:0] stage_ready,
   output logic                              stage_valid,
   output lmg_body_t                         stage_body,
@@ -91,13 +91,14 @@ module lmg_rx_order
   lmg_body_t                                                       unpack_body;
 
   // Sequence check and reorder buffer
-  lmg_rx_reorder u_reorder (
+  lmg_rx_reorder #(
+    .Sec(Sec)
+  ) u_reorder (
     .clk          (clk),
     .rst_n        (rst_n),
     .rx_flit      (rx_flit),
     .reinit       (link.reinit),
     .nak_taken    (nak_taken),
-    .check_enable (check_enable),
     .stage_ready  (reorder_ready),
     .out_valid    (stage_valid),
     .out_body     (stage_body),
@@ -124,8 +125,8 @@ module lmg_rx_order
   // Without the in-order check, take the presented flit straight from the reorder buffer. The
   // path from the reorder RAM into the unpacker then stays inside this unit instead of leaving
   // through stage_body and coming back through plain_body.
-  assign unpack_valid = check_enable ? plain_valid : stage_valid;
-  assign unpack_body  = check_enable ? plain_body : stage_body;
+  assign unpack_valid = Sec ? plain_valid : stage_valid;
+  assign unpack_body  = Sec ? plain_body : stage_body;
 
   // Unpack one flit per cycle, as the in-order stage passes it
   lmg_rx_unpack u_unpack (
@@ -231,7 +232,7 @@ module lmg_rx_order
     end
   end
 
-  assign tag_fail = check_enable && check_q && !verdict_pass;
+  assign tag_fail = Sec && check_q && !verdict_pass;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,13 +2,14 @@
 
 module lmg_rx_reorder
   import lmg_pkg::*;
-(
+#(
+  parameter bit Sec = 1'b0
+) (
   input  logic                       clk,
   input  logic                       rst_n,
   input  lmg_rx_flit_t               rx_flit,
   input  logic                       reinit,
   input  logic                       nak_taken,
-  input  logic                       check_enable,
   input  logic         [        1:0] stage_ready,
   output logic                       out_valid,
   output lmg_body_t                  out_body,
@@ -126,8 +127,8 @@ module lmg_rx_reorder
 
   // Verdict of the flit presented in the cycle before. Without an in-order check every
   // presentation passes at once, so read and release stay equal.
-  assign pass  = check_enable ? check_q && verdict_pass : straight || drain;
-  assign fail  = check_enable && check_q && !verdict_pass;
+  assign pass  = Sec ? check_q && verdict_pass : straight || drain;
+  assign fail  = Sec && check_q && !verdict_pass;
 
   // Classify against the window; the flit under check counts as received
   assign arrival         = rx_flit.valid && rx_flit.good && !reinit;
@@ -151,7 +152,7 @@ module lmg_rx_reorder
   // presentation behind it. A straight flit waits until no presentation is outstanding, so that
   // a discarded flit is always a drained one and still lies in the RAM.
   assign allow           = !fail;
-  assign allow_straight  = !(check_enable && present_q) && allow;
+  assign allow_straight  = !(Sec && present_q) && allow;
   assign straight        = accept && (header.seq == read_q) && (held_q == '0) && allow_straight
                          && stage_ready[header.key_slot];
   assign store           = accept && !straight;
@@ -370,7 +371,7 @@ module lmg_rx_reorder
   else $error("lmg_rx_reorder: read pointer out of range");
 
   // Read runs ahead of release by the presentations that wait for their verdicts
-  assert property (@(posedge clk) disable iff (!rst_n) read_offset == (check_enable
+  assert property (@(posedge clk) disable iff (!rst_n) read_offset == (Sec
                    ? SeqBits'(present_q) + SeqBits'(check_q) : '0))
   else $error("lmg_rx_reorder: read ahead of release by %0d with %0d flits under check",
               read_offset, 32'(present_q) + 32'(check_q));
@@ -394,7 +395,7 @@ module lmg_rx_reorder
   assert property (@(posedge clk) disable iff (!rst_n) !(defer_q && store))
   else $error("lmg_rx_reorder: store while a deferred store waits");
 
-  assert property (@(posedge clk) disable iff (!rst_n) check_enable && straight |-> !present_q)
+  assert property (@(posedge clk) disable iff (!rst_n) straight |-> !(Sec && present_q))
   else $error("lmg_rx_reorder: straight flit behind an outstanding presentation");
 
   // A discarded presentation is a drained flit, whose slot nothing else writes meanwhile
@@ -455,7 +456,7 @@ module lmg_rx_reorder
       check_delivered_q <= '0;
     end else if (reinit) begin
       check_delivered_q <= '0;
-    end else if (check_enable ? pass : out_valid) begin
+    end else if (Sec ? pass : out_valid) begin
       check_delivered_q <= check_delivered_q + 1'b1;
     end
   end
@@ -464,13 +465,13 @@ module lmg_rx_reorder
   // is sequence n
   a_deliver_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid |-> check_out_seq_q == check_delivered_q + SeqBits'(check_enable && check_q))
+    out_valid |-> check_out_seq_q == check_delivered_q + SeqBits'(Sec && check_q))
   else $error("lmg_rx_reorder: sequence %0d presented as delivery %0d", check_out_seq_q,
-              check_delivered_q + SeqBits'(check_enable && check_q));
+              check_delivered_q + SeqBits'(Sec && check_q));
 
   a_release_counts_passes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    release_q == check_delivered_q + SeqBits'(!check_enable && out_valid))
+    release_q == check_delivered_q + SeqBits'(!Sec && out_valid))
   else $error("lmg_rx_reorder: release does not match the passing deliveries");
 
   // A held flit at read drains within three cycles while the stage is ready for it

@@ -148,13 +148,14 @@ module tb_sec;
   );
 
   // The reorder unit presents flits to the in-order stage and takes its verdicts
-  lmg_rx_reorder u_reorder (
+  lmg_rx_reorder #(
+    .Sec(1'b1)
+  ) u_reorder (
     .clk          (clk),
     .rst_n        (rst_n),
     .rx_flit      (rx_out),
     .reinit       (link.reinit),
     .nak_taken    (nak_valid),
-    .check_enable (1'b1),
       .stage_ready  (stage_ready),
     .out_valid    (stage_valid),
     .out_body     (stage_body),
