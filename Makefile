@@ -70,6 +70,8 @@ $(BUILD)/unit_$(1)/Vtb_$(1): $(BUILD)/venv/.done $(wildcard rtl/*.sv) $(wildcard
 endef
 $(foreach u,$(UNITS),$(eval $(call unit_rule,$(u))))
 unit-bins: $(foreach u,$(UNITS),$(BUILD)/unit_$(u)/Vtb_$(u))
+# Rebuild the in-order check variant of the rx_order testbench when its shared testbench changes
+$(BUILD)/unit_rx_order_sec/Vtb_rx_order_sec: $(wildcard dv/unit/rx_order/*)
 
 # Top-level testbench, one binary per shipped build
 include dv/top/top.mk

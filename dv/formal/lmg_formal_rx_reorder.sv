@@ -2,7 +2,9 @@
 
 module lmg_formal_rx_reorder
   import lmg_pkg::*;
-(
+#(
+  parameter bit Sec = 1'b0
+) (
   input logic         clk,
   input logic         rst_n,
   input lmg_rx_flit_t rx_flit,
@@ -10,8 +12,7 @@ module lmg_formal_rx_reorder
   input logic         nak_taken,
   input logic [1:0]   stage_ready,
   input logic         verdict_pass,
-  input logic [WindowBits-1:0] peek_seq,
-  input logic         check_enable
+  input logic [WindowBits-1:0] peek_seq
 );
 
   lmg_flit_t          flit;
@@ -23,18 +24,18 @@ module lmg_formal_rx_reorder
   logic [SeqBits-1:0] delivered_q;
   logic               check_q;
   logic               pass;
-  logic               check_enable_q;
   logic [SeqBits-1:0] expected_seq;
 
   assign flit = lmg_flit_t'(rx_flit.data);
 
-  lmg_rx_reorder u_dut (
+  lmg_rx_reorder #(
+    .Sec(Sec)
+  ) u_dut (
     .clk          (clk),
     .rst_n        (rst_n),
     .rx_flit      (rx_flit),
     .reinit       (reinit),
     .nak_taken    (nak_taken),
-    .check_enable (check_enable),
     .stage_ready  (stage_ready),
     .out_valid    (out_valid),
     .out_body     (out_body),
@@ -61,13 +62,6 @@ module lmg_formal_rx_reorder
 
   assume property (@(posedge clk) !first_q || !rst_n);
 
-  // With the in-order check or without it, fixed for the whole run
-  always_ff @(posedge clk) begin
-    check_enable_q <= check_enable;
-  end
-
-  assume property (@(posedge clk) first_q || (check_enable == check_enable_q));
-
   // Flits arrive at most every other cycle
   always_ff @(posedge clk) begin
     valid_q <= rx_flit.valid;
@@ -89,7 +83,7 @@ module lmg_formal_rx_reorder
     end
   end
 
-  assign pass = check_enable ? check_q && verdict_pass : out_valid;
+  assign pass = Sec ? check_q && verdict_pass : out_valid;
 
   // Count passing deliveries since reset or re-initialization
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,7 +98,7 @@ module lmg_formal_rx_reorder
 
   // Presentation n, counting passes and the flit in its verdict cycle, carries sequence n,
   // unless it was read from an untracked RAM word
-  assign expected_seq = delivered_q + SeqBits'(check_enable && check_q);
+  assign expected_seq = delivered_q + SeqBits'(Sec && check_q);
 
   assert property (@(posedge clk)
     !out_valid || out_body.slots[0][SeqBits] || (out_body.slots[0][SeqBits-1:0] == expected_seq));
@@ -112,7 +106,7 @@ module lmg_formal_rx_reorder
   // Release moves only on a pass: the ACK point counts the passing deliveries. Without the
   // check a presentation passes as it is made.
   assert property (@(posedge clk)
-    !rst_n || (release_seq == delivered_q + SeqBits'(!check_enable && out_valid)));
+    !rst_n || (release_seq == delivered_q + SeqBits'(!Sec && out_valid)));
 
   // A held flit at read drains within three cycles while the stage is ready for it
   logic [1:0] blocked_q;
@@ -178,25 +172,25 @@ module lmg_formal_rx_reorder
   // of those flits are empty. A presentation behind another one with the check is a drained
   // flit, whose word is still in its bank for a withdrawal.
   assert property (@(posedge clk)
-    !rst_n || (u_dut.read_q == release_seq + (check_enable
+    !rst_n || (u_dut.read_q == release_seq + (Sec
                ? SeqBits'(u_dut.present_q) + SeqBits'(u_dut.check_q) : '0)));
 
   assert property (@(posedge clk)
-    !rst_n || !check_enable || !(u_dut.present_q && u_dut.check_q) || !u_dut.straight_q);
+    !rst_n || !Sec || !(u_dut.present_q && u_dut.check_q) || !u_dut.straight_q);
 
   assert property (@(posedge clk) !rst_n || (check_q == u_dut.check_q));
 
   assert property (@(posedge clk)
-    !rst_n || !check_enable || !(u_dut.present_q || u_dut.check_q) ||
+    !rst_n || !Sec || !(u_dut.present_q || u_dut.check_q) ||
     !u_dut.held_q[release_seq[WindowBits-1:0]]);
 
   assert property (@(posedge clk)
-    !rst_n || !check_enable || !(u_dut.present_q && u_dut.check_q) ||
+    !rst_n || !Sec || !(u_dut.present_q && u_dut.check_q) ||
     !u_dut.held_q[WindowBits'(release_seq + 1'b1)]);
 
   for (genvar b = 0; b < 2; b++) begin : g_behind
     assert property (@(posedge clk)
-      !rst_n || !check_enable || !(u_dut.present_q && u_dut.check_q) ||
+      !rst_n || !Sec || !(u_dut.present_q && u_dut.check_q) ||
       (tracked_slot[b] != WindowBits'(release_seq + 1'b1)) ||
       (tracked_word[b] == {1'b0, release_seq + 1'b1}));
   end

@@ -2,7 +2,12 @@
 # verdict, which is a free input
 
 # Unbounded proof by k-induction. The depth only sets the base case, which reaches a drain from
-# the reorder RAM (store, store, drain, presentation) with a few cycles to spare.
+# the reorder RAM (store, store, drain, presentation) with a few cycles to spare. The unit is
+# proved once without the in-order check and once with it (Sec).
+
+[tasks]
+plain
+check
 
 [options]
 mode prove
@@ -12,7 +17,8 @@ depth 10
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL lmg_pkg.sv lmg_rx_reorder.sv lmg_formal_rx_reorder.sv --top lmg_formal_rx_reorder
+plain: read_slang -D SYNTHESIS -D FORMAL lmg_pkg.sv lmg_rx_reorder.sv lmg_formal_rx_reorder.sv --top lmg_formal_rx_reorder -G Sec=0
+check: read_slang -D SYNTHESIS -D FORMAL lmg_pkg.sv lmg_rx_reorder.sv lmg_formal_rx_reorder.sv --top lmg_formal_rx_reorder -G Sec=1
 prep -top lmg_formal_rx_reorder
 
 [files]

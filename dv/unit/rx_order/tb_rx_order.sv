@@ -4,10 +4,13 @@ module tb_rx_order;
   import lmg_pkg::*;
 
   parameter int unsigned BufferGranules = 2048;
+  parameter bit Sec = 1'b0;
   localparam int NearFull = int'(BufferGranules) * 15 / 16;
   localparam int unsigned HeaderDelay = 24;
   localparam int unsigned MaxMessages = 200000;
   localparam int unsigned LatencyBudget = 5;
+  // Add the registered verdict and plaintext of the in-order stage model
+  localparam int unsigned StageLatency = Sec ? 1 : 0;
   localparam int unsigned StallLimit = 30000;
   localparam int unsigned CycleLimit = 2000000;
 
@@ -41,7 +44,8 @@ module tb_rx_order;
   logic                              lost_message;
 
   lmg_rx_order #(
-    .BufferGranules(BufferGranules)
+    .BufferGranules(BufferGranules),
+    .Sec           (Sec)
   ) dut (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -55,8 +59,7 @@ module tb_rx_order;
     .m_vc_ready   (m_vc_ready),
     .red_granules (red_granules),
     .release_seq  (release_seq),
-    .check_enable (stage_registered),
-      .stage_ready  (stage_ready),
+    .stage_ready  (stage_ready),
     .stage_valid  (stage_valid),
     .stage_body   (stage_body),
     .verdict_pass (verdict_pass),
@@ -77,10 +80,10 @@ module tb_rx_order;
 
   assign top_seq = dut.u_reorder.top_q;
 
-  // In-order stage model. Outside the tag-failure phase it passes every flit on at once with a
-  // constant pass, as a build without security does. In that phase it answers one cycle after
-  // each presentation, as the security stage does, with random stalls and tag failures.
-  bit         stage_registered = 1'b0;
+  // In-order stage model. Without Sec it passes every flit on at once with a constant pass, as a
+  // build without security does. With Sec it answers one cycle after each presentation, as the
+  // security stage does, with random stalls and tag failures in the tag-failure phases.
+  localparam bit StageRegistered = Sec;
   int         fail_permille = 0;
   int         stall_permille = 0;
   logic       stage_check_q;
@@ -94,7 +97,7 @@ module tb_rx_order;
   // A stall refuses both key slots or, as a key-slot mismatch in the security stage does, only
   // one of them
   always @(negedge clk) begin
-    if (stage_registered && (($urandom % 1000) < stall_permille)) begin
+    if (StageRegistered && (($urandom % 1000) < stall_permille)) begin
       stage_ready = 2'(1 + ($urandom % 3)) ^ 2'b11;
     end else begin
       stage_ready = 2'b11;
@@ -109,7 +112,7 @@ module tb_rx_order;
   logic stage_valid_q = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n && !link.reinit && stage_registered) begin
+    if (rst_n && !link.reinit && StageRegistered) begin
       if (stage_valid && stage_valid_q) back_to_back++;
       if (dut.u_reorder.discard) discards++;
       if (dut.u_reorder.present_q && dut.u_reorder.read_held
@@ -132,9 +135,9 @@ module tb_rx_order;
     end
   end
 
-  assign verdict_pass = stage_registered ? stage_pass_q : 1'b1;
-  assign plain_valid  = stage_registered ? (stage_check_q && stage_pass_q) : stage_valid;
-  assign plain_body   = stage_registered ? stage_body_q : stage_body;
+  assign verdict_pass = StageRegistered ? stage_pass_q : 1'b1;
+  assign plain_valid  = StageRegistered ? (stage_check_q && stage_pass_q) : stage_valid;
+  assign plain_body   = StageRegistered ? stage_body_q : stage_body;
 
   // Every failed flit is NAKed again, unless a copy of it arrives first
   always @(posedge clk) begin
@@ -772,7 +775,7 @@ module tb_rx_order;
       for (int q = 0; q < 1024; q++) model_taken[q] = 1'b0;
     end else if (rst_n) begin
       // A flit that fails its check at the in-order point is no longer held
-      if (stage_registered && stage_check_q && !stage_pass_q) begin
+      if (StageRegistered && stage_check_q && !stage_pass_q) begin
         for (int i = 0; i < NumSlots; i++) begin
           if (stage_body_q.desc[i].valid && stage_body_q.desc[i].som) begin
             start_life[int'(stage_body_q.slots[i][31:0])] = -1;
@@ -794,7 +797,7 @@ module tb_rx_order;
           model_taken[q] = q != model_verdict;
         end
         model_release = model_verdict;
-      end else if (stage_registered ? stage_check_q : stage_valid) begin
+      end else if (StageRegistered ? stage_check_q : stage_valid) begin
         model_verdict++;
       end
       if (flit_received && !duplicate && !out_of_window) begin
@@ -1156,8 +1159,8 @@ module tb_rx_order;
       "[%0d] latency, flit to first beat, message ending in the second half: %0d..%0d cycles (%0d messages)",
       cycle, lat_min[1], lat_max[1], lat_count[1]);
     if ((lat_count[0] == 0) || (lat_count[1] == 0)) $fatal(1, "latency not measured");
-    if ((lat_max[0] > LatencyBudget) || (lat_max[1] > LatencyBudget)) begin
-      $fatal(1, "latency above the %0d-cycle budget", LatencyBudget);
+    if ((lat_max[0] > LatencyBudget + StageLatency) || (lat_max[1] > LatencyBudget + StageLatency)) begin
+      $fatal(1, "latency above the %0d-cycle budget", LatencyBudget + StageLatency);
     end
 
     // Link mode with losses, duplicates, out-of-window flits and backpressure
@@ -1166,25 +1169,27 @@ module tb_rx_order;
     run_phase(1, 3000);
 
     // Tag failures at the in-order point, with a registered stage that stalls
-    stage_registered = 1'b1;
-    fail_permille    = 30;
-    stall_permille   = 100;
-    $display("[%0d] phase 1b: tag failures at the in-order point", cycle);
-    run_phase(1, 3000);
-    fail_permille    = 0;
-    stall_permille   = 0;
-    repeat (4) @(posedge clk);
-    stage_registered = 1'b0;
-    if (tag_fails < 20) $fatal(1, "only %0d tag failures at the in-order point", tag_fails);
-    if (renak_due.size() != 0 || renaks + renak_cancels != tag_fails)
-      $fatal(1, "%0d tag failures, %0d NAKed again, %0d replaced by an arriving copy, %0d open",
-             tag_fails, renaks, renak_cancels, renak_due.size());
-    $display("[%0d] %0d tag failures: %0d NAKed again, %0d replaced by an arriving copy", cycle,
-             tag_fails, renaks, renak_cancels);
-    $display("[%0d] %0d back-to-back presentations, %0d discarded behind a failed verdict, %0d key-slot refusals mid-burst",
-             cycle, back_to_back, discards, burst_refusals);
-    if (back_to_back < 100 || discards < 2 || burst_refusals < 10)
-      $fatal(1, "phase 1b: expected at least 100 back-to-back presentations, 2 discards and 10 key-slot refusals mid-burst");
+    if (Sec) begin
+      fail_permille    = 30;
+      stall_permille   = 100;
+      $display("[%0d] phase 1b: tag failures at the in-order point", cycle);
+      run_phase(1, 3000);
+      fail_permille    = 0;
+      stall_permille   = 0;
+      repeat (4) @(posedge clk);
+      if (tag_fails < 20) $fatal(1, "only %0d tag failures at the in-order point", tag_fails);
+      if (renak_due.size() != 0 || renaks + renak_cancels != tag_fails)
+        $fatal(1, "%0d tag failures, %0d NAKed again, %0d replaced by an arriving copy, %0d open",
+               tag_fails, renaks, renak_cancels, renak_due.size());
+      $display("[%0d] %0d tag failures: %0d NAKed again, %0d replaced by an arriving copy", cycle,
+               tag_fails, renaks, renak_cancels);
+      $display("[%0d] %0d back-to-back presentations, %0d discarded behind a failed verdict, %0d key-slot refusals mid-burst",
+               cycle, back_to_back, discards, burst_refusals);
+      if (back_to_back < 100 || discards < 2 || burst_refusals < 10)
+        $fatal(1, "phase 1b: expected at least 100 back-to-back presentations, 2 discards and 10 key-slot refusals mid-burst");
+    end else begin
+      $display("[%0d] phase 1b skipped, because tag failures need the in-order check (Sec)", cycle);
+    end
 
     // Engine mode, VC 2 on red_granules
     engine           = 1'b1;
@@ -1255,9 +1260,8 @@ module tb_rx_order;
 
     // Re-initializations at random points, with flits held, under check and being unpacked
     set_faults(30, 30, 20, 10, 20, 20, 50, 50, 1'b1);
-    stage_registered     = 1'b1;
-    fail_permille        = 30;
-    stall_permille       = 100;
+    fail_permille        = Sec ? 30 : 0;
+    stall_permille       = Sec ? 100 : 0;
     drop_stale           = 1'b1;
     random_reinits       = 16;
     reinit_total         = 0;
@@ -1275,7 +1279,6 @@ module tb_rx_order;
     fail_permille    = 0;
     stall_permille   = 0;
     repeat (4) @(posedge clk);
-    stage_registered = 1'b0;
 
     // Re-initializations with flits held behind a hole that is never filled
     set_faults(0, 0, 0, 0, 0, 0, bubble_permille, idle_permille, 1'b0);
