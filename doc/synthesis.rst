@@ -151,8 +151,9 @@ instance matches no leaf or more than one, when a leaf has no instance, or when 
 missing or differs in width from the instance.
 
 The joined netlist has the same pessimism as a hierarchical run, because synthesis does not
-optimize across a leaf boundary and a constant on a leaf input (such as ``check_enable`` of
-``lmg_rx_order``) is not propagated into the leaf.
+optimize across a leaf boundary and a constant on a leaf input is not propagated into the
+leaf. A build constant that a leaf needs is therefore a parameter of the leaf (``Sec`` of
+``lmg_rx_order``).
 
 ``lmg_replay`` with ``lmg_replay_nak_queue`` as its leaf (``make synth-bottom-up-lmg_replay``)
 checks the method against the flat and hierarchical runs of the same RTL (``make

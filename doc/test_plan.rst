@@ -832,7 +832,9 @@ Proof                    What is proved (k-induction with ``smtbmc yices``)     
                          ``n`` after reset or re-initialization, so in order    ``a_release_counts_deliveries``,
                          with no gap or repeat, and a held flit at ``release``
                          drains within three cycles, under any arrivals,        ``a_drain_bound``
-                         duplicates and re-initializations. Depth 10.
+                         duplicates and re-initializations. One task with
+                         ``Sec`` at 0 (``plain``) and one with it set
+                         (``check``). Depth 10.
 ``tx_credit``            ``lmg_tx_credit`` conserves credit per VC against a    ``a_credit_conserved``,
                          reference counter and gives ``start_ok`` exactly at    ``a_credit_restart``,
                          32 granules. Against a modelled peer, through          ``a_credit_in_range``

@@ -5,7 +5,7 @@ The receive ordering unit (``lmg_rx_order``, one per port) takes every flit that
 receive CRC check, puts the data flits back into sequence order, passes each one through the
 in-order stage, unpacks their granules into one receive buffer per VC and delivers whole
 messages on ``m_axis``. In the security build the in-order stage is the decryption and tag
-check of ``lmg_sec``. In the other builds ``check_enable`` is low and ``lmg_port`` ties the stage
+check of ``lmg_sec``. In the other builds ``Sec`` is 0 and ``lmg_port`` ties the stage
 off. It is always ready, every presentation passes at once, so ``release`` moves with ``read``,
 and the unpacker takes the presented flit directly from the reorder block instead of from
 ``plain_valid`` and ``plain_body``. Behaviour and latency are then cycle for cycle those of a
@@ -33,8 +33,13 @@ Ports
 -----
 
 ``lmg_rx_order`` takes the type parameters ``axis_req_t`` and ``axis_rsp_t`` (default
-``lmg_axis_req_t`` and ``lmg_axis_rsp_t``) and ``BufferGranules`` (default 2,048, a multiple
-of 32 and a power of two).
+``lmg_axis_req_t`` and ``lmg_axis_rsp_t``), ``BufferGranules`` (default 2,048, a multiple
+of 32 and a power of two) and ``Sec`` (default 0), which it passes on to ``lmg_rx_reorder``.
+``lmg_port`` sets ``Sec`` to ``Cfg.EnableSec``. With ``Sec`` set, verdicts come one cycle after
+each presentation and the unpacker takes ``plain_valid`` and ``plain_body``. With ``Sec`` at 0,
+every presentation passes at once, ``read`` equals ``release``, and the unpacker takes the
+presented flit. The selection is made at elaboration, so neither build has a path from it into
+the unpacker.
 
 .. list-table::
    :header-rows: 1
@@ -83,11 +88,6 @@ of 32 and a power of two).
      - out
      - ``logic [9:0]``
      - Release pointer, the ACK point
-   * - ``check_enable``
-     - in
-     - ``logic``
-     - Tied high in the security build: verdicts come one cycle after each presentation.
-       Tied low otherwise: every presentation passes at once and ``read`` equals ``release``
    * - ``stage_ready``
      - in
      - ``logic [1:0]``
@@ -104,7 +104,7 @@ of 32 and a power of two).
    * - ``plain_valid``, ``plain_body``
      - in
      - ``logic``, ``lmg_body_t``
-     - Flit from the in-order stage to the unpacker, used only while ``check_enable`` is high
+     - Flit from the in-order stage to the unpacker, used only with ``Sec`` set
    * - ``peek_seq``, ``peek_held``, ``peek_slot``
      - in, out, out
      - ``logic [7:0]``, ``logic``, ``logic``
@@ -168,7 +168,7 @@ flit, duplicates included.
 
 A flit at ``read`` goes straight only while the reorder RAM holds nothing, the in-order
 stage is ready for its key slot and no verdict fails in this cycle. With the in-order check
-(``check_enable`` high) a straight flit also waits until no presentation is outstanding, so
+(``Sec`` set) a straight flit also waits until no presentation is outstanding, so
 that a withdrawn presentation is always a drained flit that is still in the RAM. Otherwise the
 flit is written to the reorder RAM and drained from there. The drain reads the slot at ``read`` whenever it is held,
 the in-order stage is ready for the held flit's key slot (kept in a bit map beside the held
@@ -359,8 +359,11 @@ Verification
 ------------
 
 The testbench ``dv/unit/rx_order/tb_rx_order.sv`` contains a sender model written from the
-link rules. Its in-order stage model passes flits through as a build without security does,
-except in phase 1b. It packs random messages of 1 to 32 granules on all four VCs into flits, honours
+link rules. It takes ``Sec`` and passes it to the unit. The unit test ``rx_order`` builds it
+with ``Sec`` at 0, and its in-order stage model then passes flits through as a build without
+security does. The unit test ``rx_order_sec`` builds it with ``Sec`` set
+(``dv/unit/rx_order_sec``), and the stage model then answers one cycle after each
+presentation in every phase, which adds one cycle to the latency budget of phase 0. It packs random messages of 1 to 32 granules on all four VCs into flits, honours
 the advertised credits (a message starts only with 32 granules of credit), keeps at most 256
 flits unacknowledged, answers each NAK with a replay and goes back to the ACK point when its
 replay timer runs out. Headers travel back with a delay of 24 cycles, one credit VC per header.
@@ -382,9 +385,9 @@ need no later message on the VC, so a mark that is not acted on leaves a message
    * - 1
      - Link mode with errors, duplicates, out-of-window flits, cut messages and backpressure
    * - 1b
-     - As phase 1, with an in-order stage model that answers one cycle after each
-       presentation, stalls 10% of cycles and fails 3% of flits. Every failure must be NAKed
-       again or replaced by an arriving copy, and at least 20 failures must occur
+     - With ``Sec`` only. As phase 1, with a stage model that stalls 10% of cycles and fails
+       3% of flits. Every failure must be NAKed again or replaced by an arriving copy, and at
+       least 20 failures must occur
    * - 2
      - Engine mode, VC 2 checked on ``red_granules``
    * - 3
@@ -397,8 +400,9 @@ need no later message on the VC, so a mark that is not acted on leaves a message
      - Bursts of 12 and 40 lost flits with the replay timer off. Every lost sequence must be
        NAKed exactly once and no other sequence may be NAKed
    * - 6
-     - Sixteen re-initializations at random points under the traffic of phase 1b (errors,
-       cut messages, backpressure, stalls and tag failures at the in-order stage). At least
+     - Sixteen re-initializations at random points under the traffic of phase 1 (errors,
+       cut messages and backpressure), with ``Sec`` also the stalls and tag failures of
+       phase 1b. At least
        four must find flits in the reorder RAM and two a flit presented, under check or in
        the unpacker
    * - 7
@@ -465,10 +469,41 @@ the life.
 The testbench also counts drains in the cycle after a drain, drains beside a store, deferred
 stores and receive buffer row reads beside a row write, and fails if any of them never occurs.
 
-Build and run it as for every unit testbench (fixed seed 1). Measured latency was 4 to 5
-cycles for messages ending in the first half and 5 cycles for messages ending in the second
-half. In phase 0 every second-half message completes together with a first-half message, so
-it is delivered one cycle later. Of 7,455 stored flits, 2,349 drains followed a drain in the
-cycle before, 1,331 met a store and 657 stores were deferred, and the longest run of drains was
-126 cycles. A receive buffer read a row beside a row write in 345 cycles and never read from
-both banks in one cycle.
+Build and run both as for every unit testbench (fixed seed 1, ``make
+build/unit_rx_order/Vtb_rx_order`` and ``make build/unit_rx_order_sec/Vtb_rx_order_sec``). In
+phase 0 every second-half message completes together with a first-half message, so it is
+delivered one cycle later. Neither run read a receive buffer row from both banks in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement (seed 1)
+     - ``rx_order``
+     - ``rx_order_sec``
+   * - Latency, message ending in the first half
+     - 4 to 5 cycles
+     - 5 to 6 cycles
+   * - Latency, message ending in the second half
+     - 5 cycles
+     - 6 cycles
+   * - Flits stored in the reorder RAM
+     - 11,303
+     - 18,404
+   * - Drains after a drain in the cycle before
+     - 7,898
+     - 13,507
+   * - Drains beside a store
+     - 2,152
+     - 4,066
+   * - Stores deferred
+     - 1,040
+     - 1,976
+   * - Longest run of drains
+     - 129 cycles
+     - 129 cycles
+   * - Receive buffer row reads beside a row write
+     - 932
+     - 835
+   * - Tag failures (phase 1b), all NAKed again
+     - not run
+     - 88
