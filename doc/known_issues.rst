@@ -70,11 +70,12 @@ Features not built yet
   by 94.4 ps on a path from the input ``alu_req``, which drives 129 pins without a buffer
   because synthesis leaves fan-out repair to placement. That run predates the carry select of
   the integer lane.
-  ``lmg_rx_order`` run alone misses setup at WC by 120.0 ps (TNS -1,238.0 ps, ``make
-  synth-lmg_rx_order``) on paths from the input ``check_enable``, which carries the 30% input
-  delay there, through the unpacker input select into ``out_done`` of the unpacker. In the
-  tile ``check_enable`` is a constant of the build, so the path does not exist there, but the
-  figure of the unit run stands until the select is a parameter. ``lmg_tx_pack`` run alone
+  ``lmg_rx_order`` run alone meets setup at WC by 56.0 ps (TNS 0, ``make
+  synth-lmg_rx_order``), on a path from the input ``rx_flit`` into the NAK frontier of the
+  reorder unit. Its in-order check is now the parameter ``Sec``, so the unpacker input select
+  is elaborated and the path from ``check_enable`` that missed by 120.0 ps is gone. The run
+  elaborates ``Sec`` at 0, and the unit with ``Sec`` set (security build) has not been
+  synthesized alone. ``lmg_tx_pack`` run alone
   meets setup at WC by 102.2 ps (``make synth-lmg_tx_pack``), on a path from ``ack_point``
   into the credit check.
   ``lmg_sec`` and ``lmg_red_ctx`` did not finish synthesis (the second run of ``lmg_red_ctx``,

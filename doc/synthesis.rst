@@ -581,7 +581,7 @@ Unit (make target)              Cells   Macros Area (um2) Setup WC   TNS WC     
 ``lmg_red_lane``                7,424   0      930        274.6      0          891.1
 ``lmg_red_stage``               244,333 0      31,461     -19.9      -73.6      747.3
 ``lmg_rx_order`` (half-flit)    634,222 44     192,332    -605.1     -43,494.5  462.8
-``lmg_rx_order``                855,781 88     249,431    0.4        0          441.9
+``lmg_rx_order``                852,518 88     249,182    56.0       0          517.9
 ``lmg_rx_unpack``               16,010  0      2,556      244.1      0          880.0
 ``lmg_sec_aes_pipe``            140,753 0      15,108     330.8      0          915.2
 ``lmg_sec_ghash``               310,237 0      38,989     878.6      0          1,184.0
@@ -606,8 +606,8 @@ Unit                            Worst setup path at WC
 ``lmg_red_stage``               Input ``tag_in`` (the operation) through its fan-out to the 32
                                 lanes to ``g_lane[9].u_lane.u_word.high_q1``
 ``lmg_rx_order`` (half-flit)    Input ``plain_valid`` through 47 cells to ``u_unpack.out_done``
-``lmg_rx_order``                Input ``rx_flit`` through 18 cells to ``ce_in`` of the
-                                reorder RAM macros
+``lmg_rx_order``                Input ``rx_flit`` through 33 cells to the NAK frontier
+                                ``u_reorder.frontier_q``
 ``lmg_rx_unpack``               Input ``in_body`` (the VC of slot 4) through 24 cells to
                                 ``out_done``
 ``lmg_sec_aes_pipe``            Input ``in_slot`` through the key select, whitening, the
@@ -673,13 +673,20 @@ receive latency is unchanged. The unpacker run alone (``make synth-lmg_rx_unpack
 at WC by 244.1 ps, and its worst path ends at ``out_done``. It took 2 minutes and peaked at
 0.4 GB.
 
-With it, ``lmg_rx_order`` meets setup at WC by 0.4 ps with no negative slack
-(``make synth-lmg_rx_order``). Its worst path now runs from the input ``rx_flit`` through 18
-cells to the reorder RAM, and no unpacker or receive buffer path is among the five worst end
-points. The unit holds 88 macros because its reorder and receive buffer RAMs are banked. The
-run took 50 minutes and peaked at 4.5 GB. It was measured before the reorder unit presented
-held flits back to back under the in-order check, which adds logic to the reorder unit's read
-and held state, so the unit has no figure with that change.
+With it, ``lmg_rx_order`` met setup at WC by 0.4 ps. That run took 50 minutes and peaked at
+4.5 GB. After the reorder unit began to present held flits back to back under the in-order
+check, the unit missed by 120.0 ps (TNS -1,238.0 ps) on paths from the input
+``check_enable`` through the unpacker input select into ``out_done``. The input carried the
+30 % input delay in the unit run, although ``lmg_port`` tied it to ``Cfg.EnableSec``.
+
+The in-order check is now the parameter ``Sec`` of ``lmg_rx_order`` and ``lmg_rx_reorder``,
+so the select is elaborated. ``make synth-lmg_rx_order`` elaborates ``Sec`` at 0, as in the
+default and link builds, and meets setup at WC by 56.0 ps with no negative slack (the row
+above). Its worst path runs from the input ``rx_flit`` through the window check and the NAK
+frontier walk (33 cells) into ``u_reorder.frontier_q``. The three next end points are bits of
+``u_unpack.out_done`` (65.3 ps and more). The unit holds 88 macros because its reorder and
+receive buffer RAMs are banked. The run took 45 minutes with ``NUM_CORES=2`` and peaked at
+3.1 GB. The unit with ``Sec`` set, as in the security build, has not been synthesized alone.
 
 ``lmg_phy_adapt`` first measured -1,794.4 ps (TNS -91,800.1 ps). The training word check
 formed its CRC-32 with the serial loop of its definition, which synthesized to a chain of

@@ -136,7 +136,7 @@ build. See `doc/known_issues.rst` for what is not met.
 | Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
 | Reduction results across two error seeds | bit-identical | identical (1,024 results) | identical | `make test` (`red_error_seeds`) |
 | Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | first pass +66.7 ps (TNS 0), hold +64.7 ps; BC setup +714.3 ps, hold +6.3 ps; worst path into `written_valid` of `lmg_red_ctx_table` through the staging RAM's write schedule. This is the first pass with leaf models, which has been up to 199 ps optimistic, and the second pass did not finish, so closure is not shown (see `doc/known_issues.rst`). Before the boundary paths were registered the second pass gave -400.4 ps (TNS -2,499.0 ps); every leaf meets inside; 7,007,786 cells, 424 macros, see `doc/synthesis.rst` | not measured | `make synth` |
-| The same, per unit run alone (worst of `lmg_tx_pack`, `lmg_replay`, `lmg_fec` decoder, `lmg_crc` checker, `lmg_phy_adapt`, `lmg_red_out`, `lmg_rx_order`, `lmg_rx_unpack`) | at least 0 ps | -120.0 ps (`lmg_rx_order`, TNS -1,238.0 ps, from the input `check_enable`, a constant of the build in the tile), missed; `lmg_tx_pack` 102.2 ps; the others 229.3 ps or more (`lmg_replay` 319.9 ps), see `doc/synthesis.rst` | not run | `make synth-UNIT` |
+| The same, per unit run alone (worst of `lmg_tx_pack`, `lmg_replay`, `lmg_fec` decoder, `lmg_crc` checker, `lmg_phy_adapt`, `lmg_red_out`, `lmg_rx_order`, `lmg_rx_unpack`) | at least 0 ps | 56.0 ps (`lmg_rx_order` with `Sec` at 0, TNS 0, from the input `rx_flit` into the NAK frontier), met; `lmg_tx_pack` 102.2 ps; the others 229.3 ps or more (`lmg_replay` 319.9 ps), see `doc/synthesis.rst` | not run | `make synth-UNIT` |
 | The same, parts of units too large to run whole (`lmg_red_lane`, `lmg_red_stage`, `lmg_sec_aes_pipe`, `lmg_sec_ghash`) | at least 0 ps | -19.9 ps (`lmg_red_stage`, TNS -73.6 ps, from an input with the 30% input delay), missed; `lmg_red_lane` 274.6 ps | 330.8 ps (`lmg_sec_aes_pipe`), 878.6 ps (`lmg_sec_ghash`) | `make synth-UNIT` |
 | The same, `lmg_red_ctx`, `lmg_red_gate`, `lmg_red_alu` and `lmg_sec` | at least 0 ps | `lmg_red_alu` bottom-up -94.4 ps (TNS -16,204.8 ps, `make synth-bottom-up-lmg_red_alu`, before the carry select), missed; `lmg_red_ctx` not finished (stopped after 44 minutes in ABC on its second run), `lmg_red_gate` alone synthesized but its timing did not finish, see `doc/synthesis.rst` | `lmg_sec` not finished (ended at 7.1 GB) and not run again | `make synth-UNIT` |
 | Layout at 480 MHz, ASAP7, after clock tree synthesis and routing: every net routed, no router DRC violation, setup and hold at least 0 ps at WC and BC | pass per unit | met by `lmg_lsm` (setup 575.1 ps WC, 783.1 ps BC; hold 10.3 ps WC, 30.9 ps BC), `lmg_red_lane` (213.2, 905.6; 19.9, 30.2) and the `lmg_fec` encoder (920.2, 1,184.7; 26.0, 42.3), each with every net routed and 0 router DRC; `lmg_phy_adapt` stopped in clock tree synthesis at the hold repair limit and `lmg_crc` in detailed routing at 4.5 GB; the replay unit, `lmg_red_out`, the `lmg_crc` checker and the `lmg_fec` decoder have no layout yet; units too large to lay out here: `lmg_tx_pack`, `lmg_rx_order`, `lmg_sec`, `lmg_red_ctx` at 256 contexts; see `doc/synthesis.rst` (Layout results) | not run | `make pnr-UNIT` |
