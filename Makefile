@@ -153,6 +153,7 @@ SYN_LEAVES_lmg_tile    ?= lmg_tx_pack lmg_replay lmg_crc lmg_crc/check lmg_fec l
                           lmg_apb_bridge
 SYN_LEAVES_lmg_replay  ?= lmg_replay_nak_queue
 SYN_LEAVES_lmg_red_alu ?= lmg_red_lane
+SYN_LEAVES_lmg_sec     ?= lmg_sec_aes_pipe lmg_sec_ghash
 SYN_PARAMS_lmg_crc        := Check 0
 SYN_PARAMS_lmg_crc/check  := Check 1
 SYN_PARAMS_lmg_fec        := Decode 0

@@ -47,6 +47,13 @@ proc design_units {design variant} {
     return [list lmg_replay_nak_queue u_nak_queue]
   } elseif {$design eq "lmg_red_alu" && $variant in {bottom_up models}} {
     return [list lmg_red_lane g_stage.u_stage.g_lane.u_lane]
+  } elseif {$design eq "lmg_sec" && $variant in {bottom_up models}} {
+    return [list \
+      lmg_sec_tx_aes   u_tx.u_keystream.g_lane.u_pipe \
+      lmg_sec_tx_ghash u_tx.u_ghash \
+      lmg_sec_rx_aes   u_rx.u_keystream.g_lane.u_pipe \
+      lmg_sec_rx_ghash u_rx_hash.u_ghash \
+    ]
   } else {
     return {}
   }
