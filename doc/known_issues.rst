@@ -77,9 +77,19 @@ Features not built yet
   figure of the unit run stands until the select is a parameter. ``lmg_tx_pack`` run alone
   meets setup at WC by 102.2 ps (``make synth-lmg_tx_pack``), on a path from ``ack_point``
   into the credit check.
-  ``lmg_sec`` and ``lmg_red_ctx`` did not finish synthesis (the second run of ``lmg_red_ctx``,
-  with the ABC area script, was stopped after 44 minutes in ABC mapping), and the timing of
-  ``lmg_red_gate`` run alone did not finish, so their timing is not known.
+  ``lmg_red_ctx`` did not finish synthesis (the second run, with the ABC area script, was
+  stopped after 44 minutes in ABC mapping), and the timing of ``lmg_red_gate`` run alone did
+  not finish, so their timing is not known.
+* ``lmg_sec`` misses setup at WC by 247.7 ps (TNS -35,541.9 ps, ``make
+  synth-models-lmg_sec``, bottom-up with its AES pipelines and GHASH blocks as leaves and
+  timed with leaf models). It meets at BC by 585.1 ps. Every failing end point is an input
+  (``in_block``, ``in_slot`` or ``enable``) of the eight pipelines of the receive key stream,
+  and every failing path starts at the input ``stage_valid`` or ``link``. A presented flit
+  decides in the same cycle whether the receive stage flushes its key stream and which key
+  slot it requests, and the key stream forms the counter blocks and slots of its pipelines
+  from that request without a register between, ahead of the whitening, the first round and
+  the S-boxes of the second round. The flat run of the unit (``make synth-lmg_sec``) has still
+  not finished, and the flat join (``make synth-bottom-up-lmg_sec``) has not been run.
 * ``make pnr`` lays out single units only (see the synthesis document, section Layout
   results). ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_sec`` and ``lmg_red_ctx`` at 256
   contexts are too large to lay out on this machine. ``lmg_rx_unpack``, the register block
@@ -206,8 +216,9 @@ Weaknesses found by reasoning or probes
   not told apart from the refusal for a held flit.
 * The transmit path of the security unit adds two cycles, not one, because the tag must be in
   the flit when lmg_replay takes it.
-* ``lmg_sec`` as a whole has never finished synthesis, so the stream banks of the receive
-  stage have not been through the ASAP7 flow.
+* The stream banks of the receive security stage have been through synthesis only (14
+  ``fakeram7_64x256`` macros in ``make synth-models-lmg_sec``). ``lmg_sec`` is too large to
+  lay out here, and its netlist has not been simulated at gate level.
 * The receive security stage detects a key-slot mismatch only while no flit is under check.
   A backlog that crosses a key rotation therefore stops at the first flit under the new slot
   for up to two cycles plus one AES pipeline latency, and the stream store then refills from

@@ -20,8 +20,9 @@ Command                         Result
 ``make synth``                  Synthesis of the full default build (``lmg_tile``),
                                 bottom-up, and its timing at both corners with leaf models
 ``make synth-UNIT``             The same for one unit, for example ``make synth-lmg_fec``
-``make synth-models-DESIGN``    A design with a leaf list (``lmg_tile``, ``lmg_replay`` or
-                                ``lmg_red_alu``) bottom-up, timed with leaf models
+``make synth-models-DESIGN``    A design with a leaf list (``lmg_tile``, ``lmg_replay``,
+                                ``lmg_red_alu`` or ``lmg_sec``) bottom-up, timed with leaf
+                                models
 ``make synth-bottom-up-DESIGN`` The same, timed flat after joining the netlists
 ``make synth-units``            Every unit of ``SYN_UNITS``, one after another
 ``make synth-parts``            Every part of ``SYN_PARTS`` (one reduction lane, one AES
@@ -124,7 +125,7 @@ Leaf timing and models                ``leaves/LEAF.CORNER.lib``, ``.timing`` an
                                       for WC and BC, listed in ``leaves/LEAF.models``
 Glue                                  ``glue/DESIGN.v``
 Join and timing (flat)                ``reports/asap7/DESIGN/bottom_up/synth_timing.rpt``
-Second leaf models at design slews   ``slews/DESIGN/LEAF.slews`` and ``LEAF.CORNER.lib``
+Second leaf models at design slews    ``slews/DESIGN/LEAF.slews`` and ``LEAF.CORNER.lib``
 Timing with leaf models               ``reports/asap7/DESIGN/models/synth_timing.rpt`` (first
                                       pass in ``models_first``)
 ===================================== =========================================================
@@ -654,6 +655,76 @@ of the eight products to ``hash``. The paths from the inputs through the power s
 first stage have more slack. The run took 16 minutes (14 of them in ABC mapping) and peaked at
 1.2 GB.
 
+``lmg_sec`` as a whole (one port) is too large for one run, so it is synthesized bottom-up
+with ``lmg_sec_aes_pipe`` and ``lmg_sec_ghash`` as its leaves (``SYN_LEAVES_lmg_sec``) and
+timed with leaf models (``make synth-models-lmg_sec``). Each half holds eight pipelines and
+one GHASH block, so the unit holds 16 and 2 leaf instances. The glue holds the key schedule,
+the register block, the control and collection of both key streams, the transmit stages, the
+receive stream store and the tag check. The stream store of the receive stage is two banks of
+16 streams of 1,792 bits, and each bank maps to seven ``fakeram7_64x256`` macros. The report
+lists the leaf instances of each half as units.
+
+=============================== ========= ========= ========== ====== ========== ======================================
+Part of ``lmg_sec``             Instances Cells     Area (um2) Macros Setup WC   Worst path at WC
+=============================== ========= ========= ========== ====== ========== ======================================
+Transmit AES pipelines          8         1,126,024 120,862.4  0      30.8       Input ``link`` (re-initialization) to
+                                                                                 ``enable`` of a pipeline
+Receive AES pipelines           8         1,126,024 120,862.4  0      -247.7     Input ``stage_valid`` to ``in_slot``
+                                                                                 of a pipeline
+Transmit GHASH                  1         310,237   38,989.2   0      423.9      Input ``link`` to ``powers``
+Receive GHASH                   1         310,237   38,989.2   0      619.8      Input ``rx_half`` to ``powers``
+Glue                            1         261,670   58,479.1   14     310.6      Input ``stage_valid`` to output
+                                                                                 ``stage_ready``
+Whole unit                                3,134,192 378,182.3  14     -247.7
+=============================== ========= ========= ========== ====== ========== ======================================
+
+=========== ============= ============ ============= ============
+Corner      Setup WNS     Setup TNS    Hold WNS      Hold TNS
+=========== ============= ============ ============= ============
+WC          -247.7 ps     -35,541.9 ps 71.7 ps       0
+BC          585.1 ps      0            20.8 ps       0
+=========== ============= ============ ============= ============
+
+Both leaves meet inside at both corners (``lmg_sec_aes_pipe`` 1,223.1 ps at WC and 1,673.8 ps
+at BC, ``lmg_sec_ghash`` 1,531.0 ps and 1,821.3 ps), so every failing path crosses a leaf
+boundary. The first pass gave -253.4 ps (TNS -36,023.5 ps). Both leaves have inputs that
+switch more slowly in the unit than in their own runs, so both got a second model, and the
+second pass then counted no slow input. The BC hold figure is before clock tree synthesis and
+hold repair, and is given for information only.
+
+The unit misses setup at WC by 247.7 ps. The 272 failing end points are all inputs of the
+eight receive pipelines (``in_block``, ``in_slot`` and ``enable``), and every failing path
+starts at an input port, ``stage_valid`` or ``link``, with the 30 % input delay (625 ps). A
+flit presented on ``stage_valid`` decides in the same cycle whether the receive stage flushes
+its key stream and which key slot it asks for next, and the key stream turns that request into
+the counter blocks and slots of its pipelines without a register between. Inside a pipeline,
+``in_slot`` and ``in_block`` pass the whitening, the first round and the S-boxes of the second
+round before they reach a register (see ``lmg_sec_aes_pipe`` above), so the model requires them
+1,117.5 ps before the clock edge. The glue part of the worst path is 12 cells and 587 ps. The
+worst path that starts at a register meets by 197.8 ps, from ``u_rx.gen_ext_q`` through the
+slot prediction to ``in_slot`` (a query of the same netlists with the same models, outside
+make). In the tile, ``stage_valid`` comes from the reorder unit of ``lmg_rx_order`` and the
+re-initialization bit from the link state, but the unit figure stands until the request path
+is changed.
+
+``make synth-models-lmg_sec`` took 61 minutes at two threads on a machine shared with the tile
+synthesis, with a peak of 2.5 GB in the elaboration of the glue.
+
+=============================================== ============== ===========
+Step                                            Elapsed        Peak memory
+=============================================== ============== ===========
+Leaf ``lmg_sec_aes_pipe`` (synthesis)           9.0 min        0.59 GB
+Leaf ``lmg_sec_ghash`` (synthesis)              12.4 min       1.17 GB
+Glue, elaboration and binding of the leaves     40 s           2.52 GB
+Glue, synthesis                                 8.3 min        1.16 GB
+Leaf models, ``lmg_sec_aes_pipe``               156 s (WC),    0.88 GB
+                                                204 s (BC)
+Leaf models, ``lmg_sec_ghash``                  267 s (WC),    1.18 GB
+                                                297 s (BC)
+Models timing, either pass                      67 s to 69 s   1.73 GB
+Second leaf models, both leaves                 13 min         1.07 GB
+=============================================== ============== ===========
+
 ``lmg_rx_order`` first missed at WC by 605.1 ps with an unpacker that took half a flit per
 cycle (the half-flit row). The five worst end points were bits of ``u_unpack.out_done``, all
 reached from the input ``plain_valid``, and the total negative slack showed that many more end
@@ -740,7 +811,8 @@ Unit                                    Reason
 ``lmg_tx_pack``                         About 300,000 cells after synthesis, far past the
                                         40,000 that the flow lays out in reasonable time
 ``lmg_rx_order``                        About 856,000 cells and 88 macros after synthesis
-``lmg_sec``                             Its synthesis has not finished (see Not run)
+``lmg_sec``                             About 3.1 million cells and 14 macros after
+                                        synthesis
 ``lmg_red_ctx`` at 256 contexts         Its table alone holds about 471,000 cells
 ``lmg_rx_unpack``, ``lmg_regs``,        Not run yet, although they are small enough
 ``lmg_red_regs``, ``lmg_apb_bridge``
@@ -757,13 +829,11 @@ The following runs were not made or did not finish:
   after 49 minutes at 9.3 GB, because the machine is shared. Yosys had finished the coarse
   passes and had reached the technology mapping step, where memory rose from 3.6 GB to 9.3 GB
   within a minute.
-- ``lmg_sec`` (one port, ``make synth-lmg_sec``) ran 29 minutes and was ended by a signal
-  from outside the flow at 7.1 GB. It was still in the optimization loop after memory mapping
+- ``lmg_sec`` as one flat run (``make synth-lmg_sec``) ran 29 minutes and was ended by a
+  signal from outside the flow at 7.1 GB, still in the optimization loop after memory mapping
   (more than 100 passes), where the S-box tables are turned into logic. It has not been run
-  whole again, because it was to start only after the runs above, and they ended too late for
-  a run of that length. Its AES rounds and GHASH multipliers are measured through ``lmg_sec_aes_pipe``
-  and ``lmg_sec_ghash`` above. The key schedule, the tag compare and the paths between the
-  halves have no figure.
+  flat again. The unit is measured bottom-up instead (``make synth-models-lmg_sec``, see
+  Results). Its flat join (``make synth-bottom-up-lmg_sec``) has not been run.
 - ``lmg_red_alu`` was ended by a signal from outside the flow in technology mapping, at a
   12.4 GB peak. It has not been run again. ``lmg_red_lane`` and ``lmg_red_stage`` above were
   measured instead.
