@@ -336,6 +336,8 @@ gatesim-rtl:
 GATETOP_LEAVES  ?= lmg_lsm lmg_phy_adapt lmg_crc lmg_crc/check lmg_fec lmg_fec/decode lmg_replay
 GATETOP_TESTS   ?= smoke burst12
 GATETOP_TIMEOUT ?= 3600
+# Folder of finished leaf netlists to use instead of synthesizing the leaves
+GATETOP_NETLISTS ?=
 GATETOP_BUILD    = $(BUILD)/gatetop
 ASAP7_LIBERTY    = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_, \
                      AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
@@ -351,10 +353,10 @@ GATETOP_VARS     = TOP_CFG=default TOP_BUILD=$(GATETOP_BUILD) TOP_RTL_LIST=$(GAT
 
 .PHONY: gatesim-top gatesim-top-sources gatesim-top-build
 gatesim-top-sources:
-	@$(MAKE) --no-print-directory -j$(SYN_LEAF_JOBS) \
-	  $(foreach l,$(GATETOP_LEAVES),$(SYN_LEAF_DIR)/$(call leaf_name,$(l)).v)
-	GATETOP_LIBERTY='$(ASAP7_LIBERTY)' GATETOP_MACRO_LIBERTY='$(RAM_LIBERTY)' \
-	  GATETOP_MODELS='$(RAM_MODELS)' dv/gate/gatetop.sh $(GATETOP_BUILD) $(SYN_LEAF_DIR) $(GATETOP_LEAVES)
+	$(if $(GATETOP_NETLISTS),,@$(MAKE) --no-print-directory -j$(SYN_LEAF_JOBS) \
+	  $(foreach l,$(GATETOP_LEAVES),$(SYN_LEAF_DIR)/$(call leaf_name,$(l)).v))
+	GATETOP_LIBERTY='$(ASAP7_LIBERTY)' GATETOP_MACRO_LIBERTY='$(RAM_LIBERTY)' GATETOP_MODELS='$(RAM_MODELS)' \
+	  dv/gate/gatetop.sh $(GATETOP_BUILD) $(or $(GATETOP_NETLISTS),$(SYN_LEAF_DIR)) $(GATETOP_LEAVES)
 gatesim-top-build: gatesim-top-sources $(BUILD)/venv/.done
 	@$(MAKE) --no-print-directory top-build top-vectors $(GATETOP_VARS)
 	@! grep -E '%Warning-WIDTH[A-Z]*: [^:]*(lmg_port_gate\.sv|_gate\.v):' $(GATETOP_BUILD)/verilate.log \
