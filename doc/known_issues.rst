@@ -99,8 +99,9 @@ Features not built yet
   the top-level test runs two. ``make synth`` has not produced the tile's netlist either.
   ``make gatesim-top`` runs ``smoke`` and ``burst12`` with the netlists
   of seven small units in port 0 of tile A (see the synthesis document, section Gate-level
-  simulation), but it has not completed a run yet, because Verilator was killed with signal 9
-  in its one build so far. The other units have not been simulated at gate level.
+  simulation), and both pass. No other top-level test has run with netlists, and the other
+  units have not been simulated at gate level. Its build peaked at 10.6 GB, so it needs at
+  least 12 GB free.
 * Verilator 5.052 mis-simulates the flip-flop models of the platform with asynchronous set
   and reset (``DFFASRHQNx1``), which take the new value of the flip-flop before them on the
   same clock edge. ``make gatesim-top`` therefore expands the cells from their Liberty

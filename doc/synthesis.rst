@@ -466,11 +466,16 @@ value of the flip-flop that feeds it on the same clock edge, and the ``lmg_crc``
 fails its own unit testbench with every half one cycle early. ``dv/gate/gatetop.sh`` therefore
 expands every cell into plain logic and flip-flops with Yosys, from the functions in the
 Liberty files of the platform (``read_liberty -ignore_miss_func``, then ``flatten``), and
-keeps the macros as instances of the models in ``syn/models/``. Expanded in this way, the
-``lmg_crc`` netlist passes its unit testbench in Verilator. The run is zero-delay. The
-testbench is built with the flags of ``make top-bin-default`` and runs with
-``+verilator+rand+reset+2``, so a flip-flop of a netlist starts at a random value like any
-register of the RTL. Verilator has no X, so this run checks behaviour and not X propagation,
+keeps the macros as instances of the models in ``syn/models/``. It then removes the wires of
+the cell pins and the unused second flip-flop of each ``DFFASRHQNx1`` (``opt_clean -purge``),
+which leaves the logic unchanged. This step cut the expanded ``lmg_phy_adapt`` netlist from
+373,154 assignments and 24,198 flip-flop blocks to 101,599 and 12,099, and a Verilator build of
+that netlist alone from 1.9 GB and 92 s to 0.6 GB and 35 s. Expanded and trimmed in this way,
+each of the seven netlists passes its unit testbench from ``dv/gate/`` in Verilator. That check
+was run by hand with ``dv/gate/run.sh rtl`` on the netlist renamed to its RTL module, and no
+make target runs it. The run is zero-delay. The testbench is built with the flags of ``make
+top-bin-default`` and runs with ``+verilator+rand+reset+2``, so a flip-flop of a netlist starts
+at a random value like any register of the RTL. Verilator has no X, so this run checks behaviour and not X propagation,
 which the unit testbenches in Icarus check.
 
 A netlist keeps none of the internal names that the testbench probes. In port 0 of tile A the
@@ -484,10 +489,34 @@ command line::
    make gatesim-top
    make gatesim-top GATETOP_LEAVES="lmg_crc lmg_crc/check" GATETOP_TESTS=smoke
 
-The build takes longer than ``make top-bin-default``, because Verilator compiles every cell
-of the netlists as well. ``make gatesim-top`` has not completed a run yet, so no result is
-given here. Its one build so far (``make gatesim-top-build``, beside other jobs on a 24 GB
-machine) ended when Verilator was killed with signal 9, after a front-end pass that had
+``make gatesim-top`` synthesizes the leaves first. When you already have their netlists, for
+example from a finished ``make synth`` in another work tree, give that folder instead and
+no leaf is synthesized again::
+
+   make gatesim-top GATETOP_NETLISTS=/path/to/build/syn/leaves TOP_JOBS=4
+
+The table gives the last run, with the leaf netlists of the bottom-up run of the tile on the
+current RTL, beside a whole-tile synthesis and other jobs on an eight-core machine with 24 GB.
+The peak is the sum of the resident memory of every process of the build, sampled every 5 s.
+It was reached in the first Verilator pass, which elaborates the whole testbench before the
+hierarchical block and the C++ compile start. The logs of both tests match those of the RTL
+testbench with the same seed line for line, with the same cycle on every line.
+
+=============================================== ========= =========== ========================
+Step                                            Time      Peak memory Result
+=============================================== ========= =========== ========================
+``make gatesim-top-build TOP_JOBS=4``           16.9 min  10.6 GB     Built, no width
+                                                                      difference on a
+                                                                      netlist port
+``smoke``                                       8 s       0.24 GB     Pass, 32 messages
+                                                                      delivered
+``burst12``                                     14 s      0.24 GB     Pass, 12 flits
+                                                                      destroyed, 12 NAKs,
+                                                                      one go-back-N pass
+=============================================== ========= =========== ========================
+
+Build under the top-level build lock only with at least 12 GB available. An earlier build
+without the trimming step was killed with signal 9 after its first Verilator pass had
 allocated 7.5 GB.
 
 Constraints
