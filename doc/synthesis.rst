@@ -473,10 +473,10 @@ which leaves the logic unchanged. This step cut the expanded ``lmg_phy_adapt`` n
 that netlist alone from 1.9 GB and 92 s to 0.6 GB and 35 s. Expanded and trimmed in this way,
 each of the seven netlists passes its unit testbench from ``dv/gate/`` in Verilator. That check
 was run by hand with ``dv/gate/run.sh rtl`` on the netlist renamed to its RTL module, and no
-make target runs it. The run is zero-delay. The testbench is built with the flags of ``make
-top-bin-default`` and runs with ``+verilator+rand+reset+2``, so a flip-flop of a netlist starts
-at a random value like any register of the RTL. Verilator has no X, so this run checks behaviour and not X propagation,
-which the unit testbenches in Icarus check.
+make target runs it. The run is zero-delay. The testbench is built with the flags of
+``make top-bin-default`` and runs with ``+verilator+rand+reset+2``, so a flip-flop of a
+netlist starts at a random value like any register of the RTL. Verilator has no X, so this
+run checks behaviour and not X propagation, which the unit testbenches in Icarus check.
 
 A netlist keeps none of the internal names that the testbench probes. In port 0 of tile A the
 link state is read from the port's link control, which carries the same state, and the replay
