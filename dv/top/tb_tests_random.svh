@@ -60,7 +60,9 @@
     end
   endfunction
 
-  // A short run can end before a rare fault fires, so the faults stay on until each has
+  // A short run can end before a rare fault fires, so the faults stay on until each has.
+  // A forced lock loss started at the mid-run events must also run its whole 300 cycles,
+  // because clearing the faults cancels it and the run can drain before it starts.
   task automatic random_wait_faults(lmg_random_cfg cfg);
     bit kind_on[7];
     longint kind_seen[7];
@@ -71,6 +73,7 @@
       random_fault_counts(cfg, kind_on, kind_seen);
       missing = 1'b0;
       foreach (kind_on[k]) if (kind_on[k] && kind_seen[k] == 0) missing = 1'b1;
+      for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) if (chan[t][p].corrupt_left > 0) missing = 1'b1;
       if (!missing || cycle - start > 40000) break;
       wait_cycles(64);
     end
