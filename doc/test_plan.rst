@@ -576,6 +576,30 @@ retrain by the ``retrain`` counter of its port. The specification does not say h
 treats a cycle in which only some lanes are valid, so a dropped lane word is only required to
 happen, to lose no message and to leave the link active at the end.
 
+For the release, ``random_regress`` was also run outside CI in the default build at seeds 9 to
+48, and the error tests ``burst12``, ``burst40``, ``replay_random``, ``acknak_loss``,
+``fec_bitflip``, ``retrain_mid_replay``, ``reset_core_mid_message``, ``red_error_seeds`` and
+``red_many_contexts`` at seeds 2 to 6, four runs at a time, each with the 1,800-second limit of
+``dv/run_tests.sh``:
+
+.. code-block:: sh
+
+   build/top_default/Vtb_top +test=random_regress +seed=N +verilator+rand+reset+2 +verilator+seed+N
+   build/top_default/Vtb_top +test=burst12 +seed=N +verilator+rand+reset+2 +verilator+seed+N
+
+Every error test passed at every seed (45 runs). Of the 40 regression seeds, 36 passed and 4
+failed, each again when run a second time. Seed 37 failed on the test's own check: the run had
+drained before the mid-run events, so the forced lock loss was cleared in the time step in which
+it started and no retrain could be counted. The test now waits for the forced corruption to end
+before it clears the faults, and seed 37 then passes. Seeds 38, 44 and 46 fail in bring-up, before any traffic, because
+A port 0 does not report the peer in engine mode (see the known issues).
+
+The configuration drawn for a seed also depends on ``+verilator+seed``. Run as
+``random_regress +seed=3 +verilator+seed+3``, seed 3 drew other channel delays and stream
+knobs than ``random_regress_s3`` in ``make test``, which passes ``+verilator+seed+1``, although
+the message counts and weights were the same. The seeds above are therefore new configurations
+and not the CI ones, and a run is repeated only with both plusargs.
+
 Security build
 ~~~~~~~~~~~~~~
 
