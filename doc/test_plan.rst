@@ -591,9 +591,9 @@ Every error test passed at every seed (45 runs). Of the 40 regression seeds, 36 
 failed, each again when run a second time. Seed 37 failed on the test's own check: the run had
 drained before the mid-run events, so the forced lock loss was cleared in the time step in which
 it started and no retrain could be counted. The test now waits for the forced corruption to end
-before it clears the faults, and seed 37 then passes. Seeds 38, 44 and 46 fail in bring-up,
-before any traffic, because A port 0 does not report the peer in engine mode (see the known
-issues).
+before it clears the faults. With that change seeds 9 to 48 were run again, and all but 38, 44
+and 46 passed. Seeds 38, 44 and 46 fail in bring-up, before any traffic, because A port 0 does
+not report the peer in engine mode (see the known issues).
 
 The configuration drawn for a seed also depends on ``+verilator+seed``. Run as
 ``random_regress +seed=3 +verilator+seed+3``, seed 3 drew other channel delays and stream
