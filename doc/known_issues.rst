@@ -34,9 +34,10 @@ Missed targets and failing tests
   for the repair limit.
 
 * A port whose peer restarts training within a round trip of its own training exit can keep the
-  peer's old flags. ``random_regress`` fails in bring-up at seeds 38, 44 and 46, run outside CI
-  in the default build as ``build/top_default/Vtb_top +test=random_regress +seed=N
-  +verilator+rand+reset+2 +verilator+seed+N``, each again on a second run. Bring-up writes
+  peer's old flags. ``random_regress`` fails in bring-up at seeds 38, 44 and 46 in the default
+  build, each again on a second run. ``make test`` runs the three as the known failures
+  ``random_regress_s38``, ``random_regress_s44`` and ``random_regress_s46``, each with
+  ``+verilator+seed+N`` after the simulator seed of the list. Bring-up writes
   ``PORT_CTRL`` of every port of B to engine mode with enable off, then with enable on, while
   the links are still training from reset. All three fail at 2,026,090 ps on the first read of
   ``STATUS`` of A port 0 after every link is active (``8068000b``, ``1620000b`` and

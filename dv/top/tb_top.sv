@@ -2519,8 +2519,7 @@ module tb_top;
   initial begin
     int unsigned run_seed;
     wait (test_go);
-    if ($sscanf(test_name, "random_regress_s%d", run_seed) == 1 && run_seed >= 1 &&
-        run_seed <= 8) begin
+    if ($sscanf(test_name, "random_regress_s%d", run_seed) == 1 && run_seed >= 1) begin
       test_started = 1'b1;
       test_random_regress(run_seed);
       test_returned = 1'b1;
