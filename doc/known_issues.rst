@@ -35,8 +35,9 @@ Missed targets and failing tests
   a minimum delay of 5 % of the period (104 ps) against the ideal clock, while the 12,099
   clock sinks sit behind a six-level tree, so every such register needs the difference in
   buffers. In the tile these inputs come from registers on the same clock tree. The layout
-  has not been run again. The constraints stay as specified, and the flow offers no setting
-  for the repair limit.
+  has not been run again. The constraints stay as specified. The flow offers no setting for
+  the repair limit, but the hook ``syn/hold_buffers.tcl`` raises it for a unit named in
+  ``syn/config.mk``, as it does for ``lmg_red_out``. It has not been tried on this unit.
 
 Features not built yet
 ----------------------
@@ -87,11 +88,12 @@ Features not built yet
   have not been laid out yet. Of the units of ``PNR_UNITS``, ``lmg_lsm``, ``lmg_red_lane``
   and the ``lmg_fec`` encoder are routed and meet setup and hold at both corners. The layout
   of ``lmg_crc`` was ended by signal 9 in detailed routing at 4.5 GB while the machine was
-  short of memory. The layout of ``lmg_replay`` stops in power grid generation at PDN-0179 and
-  that of ``lmg_red_out`` in pin placement at PPL-0024, because its pins do not fit on the
-  edge of the die at the configured utilization. Each of these two was tried once. The
-  ``lmg_crc`` checker and the ``lmg_fec`` decoder were stopped to free memory and have no
-  finished layout.
+  short of memory. The layout of ``lmg_replay`` stops in power grid generation at PDN-0179.
+  It was tried once and its log was not kept, so the cause has not been confirmed. The layout
+  of ``lmg_red_out`` now places its 5,452 pins on a larger die and meets hold after clock tree
+  synthesis with a raised hold buffer limit, but its routing had not finished when this was
+  written (see the synthesis document, section Layout results). The ``lmg_crc`` checker and
+  the ``lmg_fec`` decoder were stopped to free memory and have no finished layout.
 * No top-level test has run on a synthesized netlist. Gate-level simulation (``make
   gatesim``) runs a unit testbench on the netlist of every unit of ``PNR_UNITS`` instead. The
   tile's netlist will hold at least 5.3 million cells, and at the rate measured on

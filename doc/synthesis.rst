@@ -695,7 +695,17 @@ decoder are the leaves ``lmg_crc/check`` and ``lmg_fec/decode`` of ``PNR_UNITS``
 targets are ``make pnr-lmg_crc_check`` and ``make pnr-lmg_fec_decode``, which run the flow
 with the leaf's variant and top parameters (``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"``
 and ``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"``), as ``make synth`` does. The flow
-places the core at 35 % utilization. The runs below used four threads (``NUM_CORES=4``).
+places the core at 35 % utilization. The runs below used four threads (``NUM_CORES=4``),
+except ``lmg_red_out``, which used three.
+
+``lmg_red_out`` has 5,452 pins, which do not fit on the edge of the die at 35 % utilization
+(PPL-0024). At two tracks per pin on M4 and M5 (48 nm pitch) they need about 525 um of edge,
+so ``syn/config.mk`` gives it a 170 um square die with a 2 um core margin, about 10 %
+utilization. On that die 1,234 end points fed from input ports miss hold after clock tree
+synthesis, the worst by 201 ps, and the stock limit of hold buffers (20 % of the instances)
+was reached at -64.8 ps (RSZ-0060). ``syn/hold_buffers.tcl`` raises the limit to 50 % for this
+unit only, and hold repair then met hold with 5,636 buffers. The clock and the port delays are
+unchanged.
 
 A layout passes when every signal net is routed, the router leaves no DRC violation, and setup
 and hold slack are at least 0 at WC and BC after clock tree synthesis and routing, at
@@ -726,10 +736,13 @@ Unit (make target)                              Stopped in           Reason
                                                                      buffers (see the known issues)
 ``lmg_crc`` (``make pnr-lmg_crc``)              Detailed routing     Ended by signal 9 at 4.5 GB while
                                                                      the machine was short of memory
-``lmg_replay`` (``make pnr-lmg_replay``)        Not finished         Started last, still running when
-                                                                     these figures were written
-``lmg_red_out``, ``lmg_crc`` checker and        Not started          The layouts run one at a time and
-``lmg_fec`` decoder                                                  these had not started
+``lmg_replay`` (``make pnr-lmg_replay``)        Power grid           PDN-0179 with its eight RAM
+                                                                     macros, not run again
+``lmg_red_out`` (``make pnr-lmg_red_out``)      Detailed routing     Still running when these figures
+                                                                     were written, after clock tree
+                                                                     synthesis met hold
+``lmg_crc`` checker and ``lmg_fec`` decoder     Not started          The layouts run one at a time and
+                                                                     these had not started
 =============================================== ==================== ==================================
 
 The following units are not laid out:

@@ -45,5 +45,15 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
 
+# About 5,450 pins need a die edge of at least 525 um at two tracks per pin
+ifeq ($(DESIGN_NAME),lmg_red_out)
+export CORE_UTILIZATION =
+export DIE_AREA  = 0 0 170 170
+export CORE_AREA = 2 2 168 168
+# Hold repair of its 1,234 input-fed end points needs more than the stock 20 % of buffers
+export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
+export LMG_HOLD_BUFFER_PERCENT = 50
+endif
+
 # At most three threads, because the whole tile shares the machine with other jobs
 export NUM_CORES ?= 3
