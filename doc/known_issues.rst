@@ -85,14 +85,14 @@ Features not built yet
   results). ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_sec`` and ``lmg_red_ctx`` at 256
   contexts are too large to lay out on this machine. ``lmg_rx_unpack``, the register block
   (``lmg_regs``, ``lmg_red_regs`` and ``lmg_apb_bridge``) and ``lmg_red_ctx`` at 16 contexts
-  have not been laid out yet. Of the units of ``PNR_UNITS``, ``lmg_lsm``, ``lmg_red_lane``
-  and the ``lmg_fec`` encoder are routed and meet setup and hold at both corners. The layout
-  of ``lmg_crc`` was ended by signal 9 in detailed routing at 4.5 GB while the machine was
-  short of memory. The layout of ``lmg_replay`` stops in power grid generation at PDN-0179.
-  It was tried once and its log was not kept, so the cause has not been confirmed. The layout
-  of ``lmg_red_out`` now places its 5,452 pins on a larger die and meets hold after clock tree
-  synthesis with a raised hold buffer limit, but its routing had not finished when this was
-  written (see the synthesis document, section Layout results). The ``lmg_crc`` checker and
+  have not been laid out yet. Of the units of ``PNR_UNITS``, ``lmg_lsm``, ``lmg_red_lane``,
+  the ``lmg_fec`` encoder and ``lmg_red_out`` are routed and meet setup and hold at both
+  corners. The layout of ``lmg_crc`` was ended by signal 9 in detailed routing at 4.5 GB
+  while the machine was short of memory. The layout of ``lmg_replay`` stops in power grid generation at PDN-0179.
+  It was tried once and its log was not kept, so the cause has not been confirmed.
+  ``lmg_red_out`` needs a 170 um die for its 5,452 pins and 5,636 hold buffers, about a fifth
+  of its cells, because it is laid out alone (see the synthesis document, section Layout
+  results). The ``lmg_crc`` checker and
   the ``lmg_fec`` decoder were stopped to free memory and have no finished layout.
 * No top-level test has run on a synthesized netlist. Gate-level simulation (``make
   gatesim``) runs a unit testbench on the netlist of every unit of ``PNR_UNITS`` instead. The

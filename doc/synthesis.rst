@@ -719,12 +719,16 @@ Unit (make target)                           Cells  Area (um2) Util. (%) Setup W
 ``lmg_lsm`` (``make pnr-lmg_lsm``)           1,637  189.2      39.2      575.1    10.3    783.1    30.9    1,545       0   Pass
 ``lmg_red_lane`` (``make pnr-lmg_red_lane``) 7,845  957.3      36.3      213.2    19.9    905.6    30.2    7,252       0   Pass
 ``lmg_fec`` encoder (``make pnr-lmg_fec``)   14,261 2,069.7    41.0      920.2    26.0    1,184.7  42.3    14,256      0   Pass
+``lmg_red_out`` (``make pnr-lmg_red_out``)   28,347 3,463.8    12.6      253.5    5.1     667.2    26.2    26,247      0   Pass
 ============================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
 
 Every signal net with two or more pins is routed in each layout of the table. The
 ``lmg_lsm`` run took 3.4 minutes at a peak of 1.9 GB, the ``lmg_red_lane`` run 18.3 minutes
 at 3.5 GB and the ``lmg_fec`` encoder run 27.5 minutes at 5.7 GB, on a machine shared with
-other jobs.
+other jobs. The ``lmg_red_out`` run was made in two parts. The first ran from synthesis until
+hold repair stopped in clock tree synthesis (10.4 minutes, 0.8 GB), and the second ran again
+from clock tree synthesis to the end (54.1 minutes, of which detailed routing took 34.4). Its
+peak was 13.7 GB, in detailed routing.
 
 The following layouts did not finish:
 
@@ -738,9 +742,6 @@ Unit (make target)                              Stopped in           Reason
                                                                      the machine was short of memory
 ``lmg_replay`` (``make pnr-lmg_replay``)        Power grid           PDN-0179 with its eight RAM
                                                                      macros, not run again
-``lmg_red_out`` (``make pnr-lmg_red_out``)      Detailed routing     Still running when these figures
-                                                                     were written, after clock tree
-                                                                     synthesis met hold
 ``lmg_crc`` checker and ``lmg_fec`` decoder     Not started          The layouts run one at a time and
                                                                      these had not started
 =============================================== ==================== ==================================
