@@ -740,8 +740,9 @@ Unit (make target)                              Stopped in           Reason
                                                                      buffers (see the known issues)
 ``lmg_crc`` (``make pnr-lmg_crc``)              Detailed routing     Ended by signal 9 at 4.5 GB while
                                                                      the machine was short of memory
-``lmg_replay`` (``make pnr-lmg_replay``)        Power grid           PDN-0179 with its eight RAM
-                                                                     macros, not run again
+``lmg_replay`` (``make pnr-lmg_replay``)        Power grid           PDN-0179, a 1.1 um channel
+                                                                     between two of its eight RAM
+                                                                     macros has no ground strap
 ``lmg_crc`` checker and ``lmg_fec`` decoder     Not started          The layouts run one at a time and
                                                                      these had not started
 =============================================== ==================== ==================================
