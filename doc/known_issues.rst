@@ -30,8 +30,9 @@ Missed targets and failing tests
   a minimum delay of 5 % of the period (104 ps) against the ideal clock, while the 12,099
   clock sinks sit behind a six-level tree, so every such register needs the difference in
   buffers. In the tile these inputs come from registers on the same clock tree. The layout
-  has not been run again. The constraints stay as specified, and the flow offers no setting
-  for the repair limit.
+  has not been run again. The constraints stay as specified. The flow offers no setting for
+  the repair limit, but the hook ``syn/hold_buffers.tcl`` raises it for a unit named in
+  ``syn/config.mk``, as it does for ``lmg_red_out``. It has not been tried on this unit.
 
 * A port whose peer restarts training within a round trip of its own training exit can keep the
   peer's old flags. ``random_regress`` fails in bring-up at seeds 38, 44 and 46 in the default
@@ -117,14 +118,18 @@ Features not built yet
   results). ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_sec`` and ``lmg_red_ctx`` at 256
   contexts are too large to lay out on this machine. ``lmg_rx_unpack``, the register block
   (``lmg_regs``, ``lmg_red_regs`` and ``lmg_apb_bridge``) and ``lmg_red_ctx`` at 16 contexts
-  have not been laid out yet. Of the units of ``PNR_UNITS``, ``lmg_lsm``, ``lmg_red_lane``
-  and the ``lmg_fec`` encoder are routed and meet setup and hold at both corners. The layout
-  of ``lmg_crc`` was ended by signal 9 in detailed routing at 4.5 GB while the machine was
-  short of memory. The layout of ``lmg_replay`` stops in power grid generation at PDN-0179 and
-  that of ``lmg_red_out`` in pin placement at PPL-0024, because its pins do not fit on the
-  edge of the die at the configured utilization. Each of these two was tried once. The
-  ``lmg_crc`` checker and the ``lmg_fec`` decoder were stopped to free memory and have no
-  finished layout.
+  have not been laid out yet. Of the units of ``PNR_UNITS``, ``lmg_lsm``, ``lmg_red_lane``,
+  the ``lmg_fec`` encoder and ``lmg_red_out`` are routed and meet setup and hold at both
+  corners. The layout of ``lmg_crc`` was ended by signal 9 in detailed routing at 4.5 GB
+  while the machine was short of memory. The layout of ``lmg_replay`` stops in power grid generation at PDN-0179.
+  The macro placer (halo 2 um) left a channel 1.1 um high and 37 um wide between two RAM
+  macros, whose M2 ground rail the power grid cannot reach (PDN-0178 on the channel
+  (192.4, 89.6) to (229.6, 90.7), then PDN-0179). A wider macro halo for this unit is the
+  likely fix but has not been run.
+  ``lmg_red_out`` needs a 170 um die for its 5,452 pins and 5,636 hold buffers, about a fifth
+  of its cells, because it is laid out alone (see the synthesis document, section Layout
+  results). The ``lmg_crc`` checker and
+  the ``lmg_fec`` decoder were stopped to free memory and have no finished layout.
 * No top-level test has run on a synthesized netlist. Gate-level simulation (``make
   gatesim``) runs a unit testbench on the netlist of every unit of ``PNR_UNITS`` instead. The
   tile's netlist will hold at least 5.3 million cells, and at the rate measured on

@@ -803,7 +803,17 @@ decoder are the leaves ``lmg_crc/check`` and ``lmg_fec/decode`` of ``PNR_UNITS``
 targets are ``make pnr-lmg_crc_check`` and ``make pnr-lmg_fec_decode``, which run the flow
 with the leaf's variant and top parameters (``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"``
 and ``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"``), as ``make synth`` does. The flow
-places the core at 35 % utilization. The runs below used four threads (``NUM_CORES=4``).
+places the core at 35 % utilization. The runs below used four threads (``NUM_CORES=4``),
+except ``lmg_red_out``, which used three.
+
+``lmg_red_out`` has 5,452 pins, which do not fit on the edge of the die at 35 % utilization
+(PPL-0024). At two tracks per pin on M4 and M5 (48 nm pitch) they need about 525 um of edge,
+so ``syn/config.mk`` gives it a 170 um square die with a 2 um core margin, about 10 %
+utilization. On that die 1,234 end points fed from input ports miss hold after clock tree
+synthesis, the worst by 201 ps, and the stock limit of hold buffers (20 % of the instances)
+was reached at -64.8 ps (RSZ-0060). ``syn/hold_buffers.tcl`` raises the limit to 50 % for this
+unit only, and hold repair then met hold with 5,636 buffers. The clock and the port delays are
+unchanged.
 
 A layout passes when every signal net is routed, the router leaves no DRC violation, and setup
 and hold slack are at least 0 at WC and BC after clock tree synthesis and routing, at
@@ -817,12 +827,16 @@ Unit (make target)                           Cells  Area (um2) Util. (%) Setup W
 ``lmg_lsm`` (``make pnr-lmg_lsm``)           1,637  189.2      39.2      575.1    10.3    783.1    30.9    1,545       0   Pass
 ``lmg_red_lane`` (``make pnr-lmg_red_lane``) 7,845  957.3      36.3      213.2    19.9    905.6    30.2    7,252       0   Pass
 ``lmg_fec`` encoder (``make pnr-lmg_fec``)   14,261 2,069.7    41.0      920.2    26.0    1,184.7  42.3    14,256      0   Pass
+``lmg_red_out`` (``make pnr-lmg_red_out``)   28,347 3,463.8    12.6      253.5    5.1     667.2    26.2    26,247      0   Pass
 ============================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
 
 Every signal net with two or more pins is routed in each layout of the table. The
 ``lmg_lsm`` run took 3.4 minutes at a peak of 1.9 GB, the ``lmg_red_lane`` run 18.3 minutes
 at 3.5 GB and the ``lmg_fec`` encoder run 27.5 minutes at 5.7 GB, on a machine shared with
-other jobs.
+other jobs. The ``lmg_red_out`` run was made in two parts. The first ran from synthesis until
+hold repair stopped in clock tree synthesis (10.4 minutes, 0.8 GB), and the second ran again
+from clock tree synthesis to the end (54.1 minutes, of which detailed routing took 34.4). Its
+peak was 13.7 GB, in detailed routing.
 
 The following layouts did not finish:
 
@@ -834,10 +848,11 @@ Unit (make target)                              Stopped in           Reason
                                                                      buffers (see the known issues)
 ``lmg_crc`` (``make pnr-lmg_crc``)              Detailed routing     Ended by signal 9 at 4.5 GB while
                                                                      the machine was short of memory
-``lmg_replay`` (``make pnr-lmg_replay``)        Not finished         Started last, still running when
-                                                                     these figures were written
-``lmg_red_out``, ``lmg_crc`` checker and        Not started          The layouts run one at a time and
-``lmg_fec`` decoder                                                  these had not started
+``lmg_replay`` (``make pnr-lmg_replay``)        Power grid           PDN-0179, a 1.1 um channel
+                                                                     between two of its eight RAM
+                                                                     macros has no ground strap
+``lmg_crc`` checker and ``lmg_fec`` decoder     Not started          The layouts run one at a time and
+                                                                     these had not started
 =============================================== ==================== ==================================
 
 The following units are not laid out:
