@@ -91,8 +91,9 @@ Features not built yet
   while the machine was short of memory. The layout of ``lmg_replay`` stops in power grid generation at PDN-0179.
   The macro placer (halo 2 um) left a channel 1.1 um high and 37 um wide between two RAM
   macros, whose M2 ground rail the power grid cannot reach (PDN-0178 on the channel
-  (192.4, 89.6) to (229.6, 90.7), then PDN-0179). A wider macro halo for this unit is the
-  likely fix but has not been run.
+  (192.4, 89.6) to (229.6, 90.7), then PDN-0179). With a 10 um macro halo for this unit
+  (``syn/config.mk``) the floorplan passes power grid generation (the flow's ``floorplan``
+  target), but the rest of the layout has not been run.
   ``lmg_red_out`` needs a 170 um die for its 5,452 pins and 5,636 hold buffers, about a fifth
   of its cells, because it is laid out alone (see the synthesis document, section Layout
   results). The ``lmg_crc`` checker and

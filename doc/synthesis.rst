@@ -742,7 +742,9 @@ Unit (make target)                              Stopped in           Reason
                                                                      the machine was short of memory
 ``lmg_replay`` (``make pnr-lmg_replay``)        Power grid           PDN-0179, a 1.1 um channel
                                                                      between two of its eight RAM
-                                                                     macros has no ground strap
+                                                                     macros has no ground strap.
+                                                                     A 10 um halo passes the
+                                                                     floorplan, the rest is not run
 ``lmg_crc`` checker and ``lmg_fec`` decoder     Not started          The layouts run one at a time and
                                                                      these had not started
 =============================================== ==================== ==================================

@@ -55,5 +55,10 @@ export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
 export LMG_HOLD_BUFFER_PERCENT = 50
 endif
 
+# Room between the RAM macros for the power grid rails
+ifeq ($(DESIGN_NAME),lmg_replay)
+export MACRO_PLACE_HALO = 10 10
+endif
+
 # At most three threads, because the whole tile shares the machine with other jobs
 export NUM_CORES ?= 3
