@@ -39,7 +39,8 @@ module lmg_sec_keystream
   logic           [AesLanes-1:0]       lane_slot;
   lmg_sec_block_t [AesLanes-1:0]       lane_block;
   lmg_sec_block_t [AesLanes-1:0]       lane_out;
-  meta_t          [AesRounds-1:0]      meta_q;
+  meta_t          [AesRounds:0]        meta_q;
+  lmg_sec_req_t                        next_req_q;
   meta_t                               meta_in;
   meta_t                               meta_out;
   logic           [OffsetBits:0]        out_remaining;
@@ -72,17 +73,28 @@ module lmg_sec_keystream
     end
   end
 
+  // Register the lane assignment ahead of the pipelines. The request handshake decides in the
+  // same cycle as the flush of the requesting side, so the counter blocks are formed from
+  // registers and that decision never reaches the whitening and first rounds.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_req_q <= '0;
+    end else if (enable) begin
+      next_req_q <= req;
+    end
+  end
+
   // Counter block of each lane, counters 1 to 14 of its stream
   always_comb begin
     for (int l = 0; l < AesLanes; l++) begin
-      if (!meta_in.current || 32'(meta_in.offset) + 32'(l) < 32'(StreamBlocks)) begin
-        lane_slot[l]  = meta_in.current_req.slot;
-        lane_block[l] = counter_block(salt[meta_in.current_req.slot], meta_in.current_req.ext,
-                                      32'(meta_in.offset) + 32'(l) + 32'd1);
+      if (!meta_q[0].current || 32'(meta_q[0].offset) + 32'(l) < 32'(StreamBlocks)) begin
+        lane_slot[l]  = meta_q[0].current_req.slot;
+        lane_block[l] = counter_block(salt[meta_q[0].current_req.slot], meta_q[0].current_req.ext,
+                                      32'(meta_q[0].offset) + 32'(l) + 32'd1);
       end else begin
-        lane_slot[l]  = req.slot;
-        lane_block[l] = counter_block(salt[req.slot], req.ext,
-                                      32'(meta_in.offset) + 32'(l) + 32'd1 - 32'(StreamBlocks));
+        lane_slot[l]  = next_req_q.slot;
+        lane_block[l] = counter_block(salt[next_req_q.slot], next_req_q.ext,
+                                      32'(meta_q[0].offset) + 32'(l) + 32'd1 - 32'(StreamBlocks));
       end
     end
   end
@@ -125,11 +137,11 @@ module lmg_sec_keystream
       meta_q <= '0;
     end else if (enable) begin
       meta_q[0] <= meta_in;
-      for (int s = 1; s < AesRounds; s++) meta_q[s] <= meta_q[s-1];
+      for (int s = 1; s <= AesRounds; s++) meta_q[s] <= meta_q[s-1];
     end
   end
 
-  assign meta_out      = meta_q[AesRounds-1];
+  assign meta_out      = meta_q[AesRounds];
   assign out_remaining = (OffsetBits + 1)'(StreamBlocks) - (OffsetBits + 1)'(meta_out.offset);
   assign out_ends      = meta_out.current && out_remaining <= (OffsetBits + 1)'(AesLanes);
 
@@ -177,6 +189,14 @@ module lmg_sec_keystream
   else $error("lmg_sec_keystream: request taken with no lane free for it");
   assert property (@(posedge clk) disable iff (!rst_n) current_q |-> 32'(offset_q) < 32'(StreamBlocks))
   else $error("lmg_sec_keystream: block offset past the stream");
+  // The lane register holds its assignment while the array stalls, and a next stream in it
+  // comes from a request that was taken
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> $stable(meta_q[0])
+                   && $stable(next_req_q))
+  else $error("lmg_sec_keystream: lane register changed during a stall");
+  assert property (@(posedge clk) disable iff (!rst_n) enable && take |=> meta_q[0].current
+                   && (meta_q[0].next || meta_q[0].current_req == next_req_q))
+  else $error("lmg_sec_keystream: taken request missing from the lane register");
   assert property (@(posedge clk) disable iff (!rst_n) meta_out.next |-> out_ends)
   else $error("lmg_sec_keystream: next stream started before the current one ends");
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(

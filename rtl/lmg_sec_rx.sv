@@ -36,14 +36,14 @@ module lmg_sec_rx
   // Streams are stored ahead while the reorder head waits on a hole, so that the backlog behind
   // it drains at one flit per cycle. A hole waits about 60 cycles for its replay at a channel
   // delay of 16, so about 30 flits queue behind it. The look-ahead adds the streams that are
-  // still inside the AES pipelines.
+  // still inside the AES pipelines and their lane register.
   localparam int unsigned StoreDepth = 32;
   localparam int unsigned IndexBits = $clog2(StoreDepth);
   localparam int unsigned CountBits = IndexBits + 1;
   localparam int unsigned BankDepth = StoreDepth / 2;
   localparam int unsigned BankBits = IndexBits - 1;
   localparam int unsigned StreamBits = $bits(lmg_sec_stream_t);
-  localparam int unsigned Lookahead = StoreDepth + 10;
+  localparam int unsigned Lookahead = StoreDepth + 11;
   localparam int unsigned DiffBits = 12;
 
   logic [ExtSeqBits-1:0]  release_ext_q;
@@ -92,6 +92,7 @@ module lmg_sec_rx
   lmg_sec_stream_t        ks_stream;
   logic                   ks_ready;
   logic                   ks_current;
+  logic                   ks_room;
 
   // Stream banks and their read-ahead
   logic                   want_read;
@@ -155,10 +156,13 @@ module lmg_sec_rx
     end
   end
 
-  // Store finished streams in release order; a full store stalls the whole generator
+  // Store finished streams in release order; a full store stalls the whole generator. The
+  // ready leaves out the flush, which comes late in the cycle, so a stream of the current epoch
+  // waits one cycle at a full store during a flush and is dropped after it.
   assign ks_current = ks_req.epoch == epoch_q && !flush;
-  assign push       = ks_valid && ks_current && (count_q != CountBits'(StoreDepth) || pop);
-  assign ks_ready   = !(ks_valid && ks_current) || push;
+  assign ks_room    = count_q != CountBits'(StoreDepth) || pop;
+  assign push       = ks_valid && ks_current && ks_room;
+  assign ks_ready   = !(ks_valid && ks_req.epoch == epoch_q) || ks_room;
   assign push_index = head_q + IndexBits'(count_q);
   assign push_bank  = push_index[0];
 

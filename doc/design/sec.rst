@@ -171,7 +171,7 @@ valid when it leaves is dropped there (``good`` cleared) and counted as a tag er
 
 The in-order stage, ``lmg_sec_rx``, keeps the extended release point ``E(release)`` (64 bits),
 which steps with every pass, and generates keystream (E(J0) and 13 counter blocks) for
-``E(release)``, ``E(release) + 1`` and on, in that order and up to 42 flits ahead. Finished
+``E(release)``, ``E(release) + 1`` and on, in that order and up to 43 flits ahead. Finished
 streams are kept in a stream store of 32 entries, a ring in which entry i holds the stream for
 ``E(release) + i``. When the store is full the whole AES array stalls, so the
 pipeline stages themselves hold the rest of the look-ahead. Keystream depends only on the
@@ -227,6 +227,14 @@ stream. Sustained, the in-order stage can take 8/7 of the line rate (one flit ev
 cycles), and in a burst it takes one flit per cycle until the stream store is empty. A backlog
 of B flits behind a hole is cleared at full rate when the store holds at least 6B/7 streams,
 because the generator refills it at 4/7 of a stream per cycle while the drain takes one.
+
+The lane assignment (the stream being issued, its block offset and the next request) is
+registered before the counter blocks are formed. A request is accepted in the cycle in which
+the requesting side decides on a flush, and on receive that decision comes late in the cycle
+from ``stage_valid`` and the link, while the pipeline inputs must settle early for the whitening
+and the first rounds. The register adds one cycle to the keystream latency and one stream to
+the look-ahead. The ready of the stream store is formed without the flush for the same reason,
+so a stream of the flushed epoch that meets a full store waits one cycle and is dropped then.
 
 Stream banks
 ~~~~~~~~~~~~
