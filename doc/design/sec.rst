@@ -292,7 +292,7 @@ top-level figures of the security build are in the table.
      - 12 to 13 cycles over 96 messages
      - at most 14
    * - Lanes to in-order delivery
-     - 16 to 22 cycles over 96 messages
+     - 16 to 20 cycles over 96 messages
      - at most 22
    * - NAK received to replayed flit on the lanes
      - 19 cycles, worst of 20 NAKs
