@@ -112,7 +112,9 @@ Features not built yet
   decides in the same cycle whether the receive stage flushes its key stream and which key
   slot it requests, and the key stream forms the counter blocks and slots of its pipelines
   from that request without a register between, ahead of the whitening, the first round and
-  the S-boxes of the second round. The flat run of the unit (``make synth-lmg_sec``) has still
+  the S-boxes of the second round. The key stream now registers its lane assignment, so
+  these paths end at a register, but the unit has not been synthesized since, so the figure
+  stands until it is. The flat run of the unit (``make synth-lmg_sec``) has still
   not finished, and the flat join (``make synth-bottom-up-lmg_sec``) has not been run.
 * ``make pnr`` lays out single units only (see the synthesis document, section Layout
   results). ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_sec`` and ``lmg_red_ctx`` at 256

@@ -734,8 +734,10 @@ round before they reach a register (see ``lmg_sec_aes_pipe`` above), so the mode
 worst path that starts at a register meets by 197.8 ps, from ``u_rx.gen_ext_q`` through the
 slot prediction to ``in_slot`` (a query of the same netlists with the same models, outside
 make). In the tile, ``stage_valid`` comes from the reorder unit of ``lmg_rx_order`` and the
-re-initialization bit from the link state, but the unit figure stands until the request path
-is changed.
+re-initialization bit from the link state. The key stream has since registered its lane
+assignment ahead of the pipelines (see the security design note), so these paths now end at a
+register. The unit has not been synthesized again, so the figure above is that of the earlier
+RTL.
 
 ``make synth-models-lmg_sec`` took 61 minutes at two threads on a machine shared with the tile
 synthesis, with a peak of 2.5 GB in the elaboration of the glue.
