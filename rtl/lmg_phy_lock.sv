@@ -41,9 +41,9 @@ module lmg_phy_lock
   // Age 0 is the word decoded last cycle, age a the word a cycles older
   logic         [NumLanes-1:0][   SearchAges:0] history_ok;
   index_t       [NumLanes-1:0][   SearchAges:0] history_index;
+  lmg_ts_info_t [NumLanes-1:0][   SearchAges:0] history_info;
   logic         [NumLanes-1:0]                  decode_valid;
   logic         [NumLanes-1:0][LaneNumBits-1:0] decode_lane;
-  lmg_ts_info_t [NumLanes-1:0]                  decode_info;
 
   logic                                         order_word;
   logic                                         order_idle;
@@ -59,6 +59,7 @@ module lmg_phy_lock
   index_t                                       sort_target;
 
   candidate_t                                   measure;
+  logic                                         measure_same;
   candidate_t                                   cand;
   logic                                         cand_word;
   logic                                         cand_idle;
@@ -66,7 +67,7 @@ module lmg_phy_lock
   run_t                                         run;
   logic                                         confirm;
 
-  // Keep a short history of word indices per lane
+  // Keep a short history of word indices and flags per lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       history_ok   <= '0;
@@ -81,29 +82,26 @@ module lmg_phy_lock
 
   always_ff @(posedge clk) begin
     decode_lane <= in_lane;
-    decode_info <= in_info;
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       history_index[lane] <= {history_index[lane][SearchAges-1:0], in_index[lane]};
+      history_info[lane]  <= {history_info[lane][SearchAges-1:0], in_info[lane]};
     end
   end
 
   // Check lane order and pick the latest lane, the one with the lowest index
   always_comb begin
     logic   all_ok;
-    logic   same_info;
     logic   straight;
     logic   reverse;
     index_t lowest;
     index_t diff;
 
-    all_ok    = 1'b1;
-    same_info = 1'b1;
-    straight  = 1'b1;
-    reverse   = 1'b1;
+    all_ok   = 1'b1;
+    straight = 1'b1;
+    reverse  = 1'b1;
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      all_ok    = all_ok && history_ok[lane][0];
-      same_info = same_info && (decode_info[lane] == decode_info[0]);
-      straight  = straight && (decode_lane[lane] == LaneNumBits'(lane));
+      all_ok   = all_ok && history_ok[lane][0];
+      straight = straight && (decode_lane[lane] == LaneNumBits'(lane));
       reverse   = reverse && (decode_lane[lane] == LaneNumBits'(NumLanes - 1 - lane));
     end
 
@@ -117,11 +115,11 @@ module lmg_phy_lock
       end
     end
 
-    order_word     = all_ok && same_info;
+    order_word     = all_ok;
     order_idle     = !(|decode_valid);
     order_ok       = straight || reverse;
     order_reversed = reverse;
-    order_info     = decode_info[0];
+    order_info     = history_info[0][0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,23 +140,36 @@ module lmg_phy_lock
   end
 
   // Find the latest lane's word in every lane's history. The search runs one cycle later, so
-  // age 1 holds what was age 0 when the target was picked.
+  // age 1 holds what was age 0 when the target was picked. Flags are compared between the words
+  // of that index, not within one receive cycle, because a peer that changes its flags shows
+  // both flag sets across the lanes for as many cycles as the lanes are skewed.
   always_comb begin
-    logic skew_ok;
+    logic         skew_ok;
+    logic         [NumLanes-1:0] found;
+    lmg_ts_info_t [NumLanes-1:0] aligned_info;
+
     skew_ok = 1'b1;
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      logic found;
-      found = 1'b0;
+      found[lane] = 1'b0;
+      aligned_info[lane] = '0;
       measure.skew[lane] = '1;
       for (int unsigned age = 1; age <= SearchAges; age++) begin
-        if (!found && history_ok[lane][age] && (history_index[lane][age] == sort_target)) begin
-          found = 1'b1;
+        if (!found[lane] && history_ok[lane][age] &&
+            (history_index[lane][age] == sort_target)) begin
+          found[lane] = 1'b1;
+          aligned_info[lane] = history_info[lane][age];
           measure.skew[lane] = skew_t'(age - 1);
         end
       end
-      skew_ok = skew_ok && found && (measure.skew[lane] <= skew_t'(MaxSkew));
+      skew_ok = skew_ok && found[lane] && (measure.skew[lane] <= skew_t'(MaxSkew));
     end
-    measure.info     = sort_info;
+
+    // Judge flags on the found words only, so an unmeasurable skew still confirms and fails
+    measure.info = found[0] ? aligned_info[0] : sort_info;
+    measure_same = 1'b1;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      measure_same = measure_same && (!found[lane] || (aligned_info[lane] == measure.info));
+    end
     measure.reversed = sort_reversed;
     measure.legal    = sort_ok && skew_ok;
   end
@@ -168,7 +179,7 @@ module lmg_phy_lock
       cand_word <= 1'b0;
       cand_idle <= 1'b1;
     end else begin
-      cand_word <= sort_word;
+      cand_word <= sort_word && measure_same;
       cand_idle <= sort_idle;
     end
   end
@@ -238,6 +249,23 @@ module lmg_phy_lock
 
   assert property (@(posedge clk) disable iff (!rst_n) flit_mode |=> $stable(align_skew))
   else $error("alignment moved in flit mode");
+
+  // Check the confirmed flags on every lane at its own skew, one cycle older than at the search
+  logic confirm_flags_aligned;
+
+  always_comb begin
+    confirm_flags_aligned = 1'b1;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (cand.skew[lane] <= skew_t'(MaxSkew)) begin
+        confirm_flags_aligned = confirm_flags_aligned &&
+                                (history_info[lane][cand.skew[lane]+2] == cand.info);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   confirm && cand.legal |-> confirm_flags_aligned)
+  else $error("confirmed flags differ between lanes of one index");
 `endif
 
 endmodule

@@ -137,6 +137,7 @@ module tb_phy_adapt;
   bit                 expect_fresh    [     Sides];
   bit                 strict_fresh;
   bit                 measure_latency;
+  bit                 options_settled = 1'b1;
   int unsigned        arrival         [     Sides] [int unsigned];
   int                 latency_min;
   int                 latency_max;
@@ -469,8 +470,8 @@ module tb_phy_adapt;
             if (!link[s].flit_enable || !link[s].data_enable || link[s].resync) begin
               fail($sformatf("side %0d active controls wrong", s));
             end
-            if (link[s].peer_engine_mode != ctrl[peer].engine_mode ||
-                link[s].peer_sec != local_sec[peer]) begin
+            if (options_settled && (link[s].peer_engine_mode != ctrl[peer].engine_mode ||
+                                    link[s].peer_sec != local_sec[peer])) begin
               fail($sformatf("side %0d peer options wrong", s));
             end
           end
@@ -480,7 +481,7 @@ module tb_phy_adapt;
             end
           end
         endcase
-        if (phy_status[s].locked) begin
+        if (phy_status[s].locked && options_settled) begin
           if (phy_status[s].ts.engine_mode != ctrl[peer].engine_mode ||
               phy_status[s].ts.sec != local_sec[peer]) begin
             fail($sformatf("side %0d confirmed wrong peer options", s));
@@ -1006,6 +1007,36 @@ module tb_phy_adapt;
     perm_cfg[0] = '{0, 1, 2, 3};
     wait_active(2000, "order repaired");
     if (status[1].training_failed) fail("training failure not cleared");
+
+    // Peer restarts with new flags right after this side leaves training, over a long channel
+    snapshot(counts);
+    set_channel(0, 0, 3, 5, 8, 1'b0);
+    set_channel(1, 8, 0, 6, 2, 1'b0);
+    reset_all();
+    for (int unsigned d = 0; d < Sides; d++) begin
+      repeat (d == 0 ? 29 : 38) channel_queue[d].push_back('0);
+    end
+    while (link[0].state != LinkResync) wait_cycles(1);
+    if (status[0].peer_engine_mode) fail("late restart: side 1 sent engine mode before its restart");
+    // Skip the option checks while the old flags are in flight
+    options_settled = 1'b0;
+    ctrl[1].enable = 1'b0;
+    wait_cycles(22);
+    ctrl[1].engine_mode = 1'b1;
+    ctrl[1].enable = 1'b1;
+    wait_cycles(1500);
+    wait_active(3000, "late restart");
+    options_settled = 1'b1;
+    if (retrain_count[0] == counts[0][2]) fail("late restart: side 0 never retrained");
+    if (!status[0].peer_engine_mode) fail("late restart: side 0 kept the old peer flags");
+    if (status[1].peer_engine_mode != ctrl[0].engine_mode) fail("late restart: side 1 flags wrong");
+    snapshot(counts);
+    run_flits(400, "late restart");
+    if (retrain_count[0] != counts[0][2] || retrain_count[1] != counts[1][2]) begin
+      fail("late restart: link kept retraining");
+    end
+    ctrl[1].engine_mode = 1'b0;
+    $display("tb_phy_adapt: peer restart after training exit relearned the peer flags");
 
     // Skew of nine fails training and is reported
     set_channel(1, 0, 0, 9, 0, 1'b0);
