@@ -333,13 +333,18 @@ Transmit rules
 Receive rules
 ~~~~~~~~~~~~~
 
-- A receive cycle counts toward confirmation when all four lanes carry good training words with
-  equal flags. Skew is the number of cycles by which a lane carries a given index before the
-  latest lane. Lane order is straight when receive lane L carries lane number L, reversed when it
-  carries 3-L.
+- A receive cycle counts toward confirmation when all four lanes carry good training words and
+  the words with the latest lane's index carry equal flags on every lane. Flags are compared
+  after alignment, not within one receive cycle, so a peer that changes its flags is confirmed
+  after eight words even when its lanes are skewed. Skew is the number of cycles by which a lane
+  carries a given index before the latest lane. Lane order is straight when receive lane L
+  carries lane number L, reversed when it carries 3-L.
 - Training words are acted on only after eight consecutive counting cycles with equal flags, lane
   order and skews. Cycles with no valid lane do not break the run. A cycle that carries any other
-  lane content ends the run.
+  lane content ends the run. After a restart a port sends TS1 until it has itself confirmed eight
+  words, which lasts long enough for the peer to confirm that TS1. A peer in resync or active
+  therefore retrains (see Retrain triggers) even when the port moves to TS2 on the peer's older
+  words that were still in the channel.
 - A confirmed cycle with a skew above 8 on any lane, or a lane order that is neither straight nor
   reversed, fails training. ``STATUS`` bit 4 is then set until training next completes,
   and ``STATUS`` bits 31:16 shows the measured skews (15 for a skew that cannot be measured). The

@@ -33,28 +33,11 @@ Missed targets and failing tests
   has not been run again. The constraints stay as specified, and the flow offers no setting
   for the repair limit.
 
-* A port whose peer restarts training within a round trip of its own training exit can keep the
-  peer's old flags. ``random_regress`` fails in bring-up at seeds 38, 44 and 46 in the default
-  build, each again on a second run. ``make test`` runs the three as the known failures
-  ``random_regress_s38``, ``random_regress_s44`` and ``random_regress_s46``, each with
-  ``+verilator+seed+N`` after the simulator seed of the list. Bring-up writes
-  ``PORT_CTRL`` of every port of B to engine mode with enable off, then with enable on, while
-  the links are still training from reset. All three fail at 2,026,090 ps on the first read of
-  ``STATUS`` of A port 0 after every link is active (``8068000b``, ``1620000b`` and
-  ``3015000b``), which lacks bit 5 (peer in engine mode). At seed 38 (delay 29 from A to B and
-  38 from B to A, lane skews up to 8) a temporary trace of the lane words and link states of
-  port 0 shows A leaving training on B's TS2 words without engine mode at cycle 166, two cycles
-  after B was disabled. B is enabled again at cycle 188 and sends TS1 words with engine mode for
-  10 cycles (the last with the acknowledge flag), then TS2, because it confirms A's TS2 words
-  that are still in the channel. At A those TS1 words arrive spread over the lane skew, so only
-  one cycle carries equal flags on all four lanes, and A never confirms them. A therefore counts
-  no peer retrain and goes active with the old flags, while B trains on A's stale words and goes
-  active in engine mode. Seed 44 fails the same way, and at seed 46 A had already gone active
-  before B was disabled. The testbench follows the specification's way of telling the peer about
-  engine mode. The two ends then disagree on whether VC 2 of that port is credit-gated. The test
-  stops at the read, so what follows in traffic was not run. The training handshake needs the
-  restarted port's TS1 words to be confirmed by the peer, or the peer to retrain when it
-  confirms changed TS2 flags.
+* A port can still leave training on TS2 words that its peer sent before it learned of the
+  port's restart. The peer's TS1 burst is now confirmed after lane alignment, so the port retrains
+  once that burst arrives and then learns the peer's current flags. Whether two ends with a long
+  round trip can keep retraining each other this way was reasoned about but not run. A TS2 flag
+  that acknowledges the peer's TS1 after its restart would close this.
 * The configuration that ``random_regress`` draws for a seed also depends on
   ``+verilator+seed``, so ``random_regress +seed=N`` with ``+verilator+seed+N`` is not the
   run of ``random_regress_sN`` in ``make test``, which passes ``+verilator+seed+1``. Seed 3

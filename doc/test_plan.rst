@@ -592,11 +592,12 @@ failed, each again when run a second time. Seed 37 failed on the test's own chec
 drained before the mid-run events, so the forced lock loss was cleared in the time step in which
 it started and no retrain could be counted. The test now waits for the forced corruption to end
 before it clears the faults. With that change seeds 9 to 48 were run again, and all but 38, 44
-and 46 passed. Seeds 38, 44 and 46 fail in bring-up, before any traffic, because A port 0 does
-not report the peer in engine mode (see the known issues). ``make test`` runs these three as
-the known failures ``random_regress_s38``, ``random_regress_s44`` and ``random_regress_s46``,
-each with its own ``+verilator+seed``, which the list gives after the common one, so that it
-takes effect.
+and 46 passed. Seeds 38, 44 and 46 failed in bring-up, before any traffic, because A port 0 did
+not report the peer in engine mode. B restarted training just after A left training on B's older
+TS2 words, and A never confirmed B's skewed TS1 burst. Since training flags are compared after
+lane alignment the three pass. ``make test`` runs them as ``random_regress_s38``,
+``random_regress_s44`` and ``random_regress_s46``, each with its own ``+verilator+seed``, which
+the list gives after the common one, so that it takes effect.
 
 The configuration drawn for a seed also depends on ``+verilator+seed``. Run as
 ``random_regress +seed=3 +verilator+seed+3``, seed 3 drew other channel delays and stream

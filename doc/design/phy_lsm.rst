@@ -56,15 +56,18 @@ the channel sent nothing reaches all lanes at the same aligned cycle and becomes
 lanes aligned, and the half is passed on with that lane's data so that the CRC rejects the flit.
 
 In parallel with the data path, the lock logic decodes every lane word (pattern, CRC-32, reserved
-fields) and keeps a sixteen-cycle history of training word indices per lane. Two cycles later it
-takes the lane with the lowest index as the latest lane and searches the other lanes' histories
-for the same index. The age at which the index is found is that lane's skew, so a bubble in flight
-between the lanes does not disturb the measurement. Lane order, the flags and the skews of one
-cycle form a candidate. When eight consecutive candidates are identical (``ConfirmWords``) the
+fields) and keeps a sixteen-cycle history of training word indices and flags per lane. Two cycles
+later it takes the lane with the lowest index as the latest lane and searches the other lanes'
+histories for the same index. The age at which the index is found is that lane's skew, so a
+bubble in flight between the lanes does not disturb the measurement. The flags are read from each
+lane's history at that age and must be equal on every lane. Comparing them within one receive
+cycle instead would reject every cycle in which a skewed peer changes its flags, and the short
+TS1 burst of a peer that restarts next to older TS2 words would then never be confirmed. Lane order, the flags and the skews
+of one cycle form a candidate. When eight consecutive candidates are identical (``ConfirmWords``) the
 candidate is confirmed: a legal one sets ``phy_status.locked``, the peer's flags and, outside flit
 mode, the deskew taps and lane order. An illegal one pulses ``phy_status.fail``. Cycles with no
 valid lane leave the count unchanged, and any other cycle that is not four good training words
-with equal flags clears it.
+with equal aligned flags clears it.
 
 Flit phase is taken once the confirmed peer phase is TS2. The first aligned cycle that carries a
 valid word and no training pattern on any lane is the first half of the first flit, and from then

@@ -50,11 +50,11 @@ TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_
 TOP_TESTS_LONG := gbn_1e3
 # Constrained-random regression, one test per seed (random_regress_sN runs seed N)
 TOP_TESTS_RANDOM := $(addprefix random_regress_s,1 2 3 4 5 6 7 8)
-# Seeds that fail in bring-up on the training handshake (see the known issues). Their
-# configuration also depends on the simulator seed, so each runs with its own.
-TOP_TESTS_RANDOM_KNOWN := $(addprefix random_regress_s,38 44 46)
+# Seeds whose bring-up has a peer restart next to a training exit. Their configuration also
+# depends on the simulator seed, so each runs with its own.
+TOP_TESTS_RANDOM_OWN_SEED := $(addprefix random_regress_s,38 44 46)
 $(foreach s,38 44 46,$(eval TOP_ARGS_default_random_regress_s$(s) := +verilator+seed+$(s)))
-TOP_TESTS_default := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) $(TOP_TESTS_RANDOM) $(TOP_TESTS_RANDOM_KNOWN)
+TOP_TESTS_default := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) $(TOP_TESTS_RANDOM) $(TOP_TESTS_RANDOM_OWN_SEED)
 TOP_TESTS_link := $(TOP_TESTS_LINK) gbn_1e3
 TOP_TESTS_sec := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) gbn_1e3 sec_reset_rekey sec_key_rotation \
   sec_tag_attack sec_tag_backlog sec_key_backlog sec_forge_burst sec_rx_key_refusal
