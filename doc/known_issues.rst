@@ -38,6 +38,14 @@ Missed targets and failing tests
   once that burst arrives and then learns the peer's current flags. Whether two ends with a long
   round trip can keep retraining each other this way was reasoned about but not run. A TS2 flag
   that acknowledges the peer's TS1 after its restart would close this.
+* The lane adapter test's peer restart case passes at its default channel (delays 29 and 38,
+  restart gap 22 cycles). Swept over delays 0 to 100, 5 to 80 and gaps 2 to 70
+  (``+restart_delay0``, ``+restart_delay1``, ``+restart_gap``), 18 of 60 runs stop with "side 1
+  received an unknown first half", for example ``+restart_delay0=29 +restart_delay1=5
+  +restart_gap=2``. Before flags were compared after alignment the same runs stopped later on
+  the missing retrain instead. Whether the restarted side takes its flit phase from a stale TS2
+  run and a misplaced first flit, or the test's flit tracking is wrong across the retrain, has
+  not been traced.
 * The configuration that ``random_regress`` draws for a seed also depends on
   ``+verilator+seed``, so ``random_regress +seed=N`` with ``+verilator+seed+N`` is not the
   run of ``random_regress_sN`` in ``make test``, which passes ``+verilator+seed+1``. Seed 3

@@ -138,6 +138,8 @@ module tb_phy_adapt;
   bit                 strict_fresh;
   bit                 measure_latency;
   bit                 options_settled = 1'b1;
+  int unsigned        restart_gap;
+  int unsigned        restart_delay   [     Sides];
   int unsigned        arrival         [     Sides] [int unsigned];
   int                 latency_min;
   int                 latency_max;
@@ -1013,15 +1015,18 @@ module tb_phy_adapt;
     set_channel(0, 0, 3, 5, 8, 1'b0);
     set_channel(1, 8, 0, 6, 2, 1'b0);
     reset_all();
+    if (!$value$plusargs("restart_delay0=%d", restart_delay[0])) restart_delay[0] = 29;
+    if (!$value$plusargs("restart_delay1=%d", restart_delay[1])) restart_delay[1] = 38;
     for (int unsigned d = 0; d < Sides; d++) begin
-      repeat (d == 0 ? 29 : 38) channel_queue[d].push_back('0);
+      repeat (restart_delay[d]) channel_queue[d].push_back('0);
     end
     while (link[0].state != LinkResync) wait_cycles(1);
     if (status[0].peer_engine_mode) fail("late restart: side 1 sent engine mode before its restart");
     // Skip the option checks while the old flags are in flight
     options_settled = 1'b0;
+    if (!$value$plusargs("restart_gap=%d", restart_gap)) restart_gap = 22;
     ctrl[1].enable = 1'b0;
-    wait_cycles(22);
+    wait_cycles(restart_gap);
     ctrl[1].engine_mode = 1'b1;
     ctrl[1].enable = 1'b1;
     wait_cycles(1500);
