@@ -65,12 +65,10 @@ Features not built yet
   tail from its stage registers, ``lmg_red_out`` registers its events, the transmit gearbox
   loads only an empty flit register so that ``flit_ready`` reaches only its valid flag, and
   the unpacker of ``lmg_rx_order`` takes the reorder output inside the unit outside the
-  security build. After these changes the first pass of ``make synth`` gives +66.7 ps at WC
-  (TNS 0, hold +64.7 ps) and +714.3 ps at BC (hold +6.3 ps), on a path into ``written_valid``
-  of ``lmg_red_ctx_table`` through the write schedule of the staging RAM. The first pass uses
-  leaf models timed at their own input slews and has been up to 199 ps optimistic, and the
-  second pass, which gives the figure, was stopped before it finished, so setup closure of the
-  tile is not shown. The one-run synthesis (``make synth-lmg_tile``) was stopped in technology mapping
+  security build. After these changes the second pass of ``make synth`` meets setup at WC by
+  65.3 ps (TNS 0, hold +48.6 ps) and at BC by 719.9 ps, on a path from ``ctx_ranks`` of
+  ``lmg_red_regs`` into ``written_valid`` of ``lmg_red_ctx_table``. The security build's
+  tile has not been synthesized. The one-run synthesis (``make synth-lmg_tile``) was stopped in technology mapping
   at 9.3 GB after 49 minutes. Of the units,
   ``lmg_tx_pack``, the ``lmg_fec`` decoder, the ``lmg_crc`` checker, ``lmg_phy_adapt`` and
   ``lmg_red_out`` meet setup at both corners after synthesis (``make synth-UNIT``), and so do

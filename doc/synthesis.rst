@@ -372,7 +372,27 @@ Leaf                  Cells   Input bits Model (s) Run (s) Peak (GB) Inside WC I
 ``lmg_apb_bridge``    565     94         0         2       0.14      1,775.7   1,936.7
 ===================== ======= ========== ========= ======= ========= ========= =========
 
-The first pass of ``make synth`` gave -405.7 ps setup (TNS -2,570.2 ps) at WC, in 79 s at
+The last run of ``make synth``, on the RTL with the boundary paths registered, meets setup at
+both corners in its second pass. Its RTL predates the aligned flag check of the lane lock and
+the in-order check as a parameter of ``lmg_rx_order``.
+
+=========== ============= ============ ============= ============
+Corner      Setup WNS     Setup TNS    Hold WNS      Hold TNS
+=========== ============= ============ ============= ============
+WC          65.3 ps       0            48.6 ps       0
+BC          719.9 ps      0            -1.5 ps       -10,644.9 ps
+=========== ============= ============ ============= ============
+
+The worst path at WC runs from ``ctx_ranks`` of ``lmg_red_regs`` into ``written_valid`` of
+``lmg_red_ctx_table``. The next closest units are ``lmg_red_alu`` (133.7 ps, from a tag
+register of one stage into the lanes of the next), ``lmg_rx_unpack`` (321.5 ps, from the
+reorder RAM output) and ``lmg_rx_buffer`` (326.0 ps). The tile holds 424 macros (136
+``fakeram7_256x256`` and 288 ``fakeram7_64x256``). The first pass gave 66.7 ps at WC. The BC
+hold figure is before clock tree synthesis and hold repair, and is given for information only.
+The whole run, with every leaf synthesized again, took 2 hours 44 minutes on a machine shared
+with CI and other flow runs.
+
+The run below is the earlier one. The first pass of ``make synth`` gave -405.7 ps setup (TNS -2,570.2 ps) at WC, in 79 s at
 3.5 GB. Every one of the 17 leaves has slow inputs, so every leaf gets a second model. The
 second pass gives the tile figure below, in 98 s at 3.6 GB. It was run on the RTL before the
 replay unit's RAM read change and the receive ordering clean-ups, so the ``lmg_replay`` and

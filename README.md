@@ -135,7 +135,7 @@ build. See `doc/known_issues.rst` for what is not met.
 | Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,524 flits, 181 destroyed) | none (200,232 flits, 181 destroyed, 180 replays, 21 minutes, `make top-run-gbn_1e3 TOP_CFG=sec TOP_ARGS_sec_gbn_1e3=+flits=200000 TOP_TIMEOUT=7200`); `make test` runs 20,000 flits (20,197 flits, 20 destroyed, none) | `make test` (`gbn_1e3`) |
 | Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
 | Reduction results across two error seeds | bit-identical | identical (1,024 results) | identical | `make test` (`red_error_seeds`) |
-| Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | first pass +66.7 ps (TNS 0), hold +64.7 ps; BC setup +714.3 ps, hold +6.3 ps; worst path into `written_valid` of `lmg_red_ctx_table` through the staging RAM's write schedule. This is the first pass with leaf models, which has been up to 199 ps optimistic, and the second pass did not finish, so closure is not shown (see `doc/known_issues.rst`). Before the boundary paths were registered the second pass gave -400.4 ps (TNS -2,499.0 ps); every leaf meets inside; 7,007,786 cells, 424 macros, see `doc/synthesis.rst` | not measured | `make synth` |
+| Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | +65.3 ps (TNS 0), hold +48.6 ps; BC setup +719.9 ps, BC hold -1.5 ps before clock tree synthesis (for information); second pass with leaf models; worst path from `ctx_ranks` of `lmg_red_regs` into `written_valid` of `lmg_red_ctx_table`; 424 macros; measured before the aligned flag check of the lane lock and the in-order parameter of `lmg_rx_order`; see `doc/synthesis.rst` | not measured | `make synth` |
 | The same, per unit run alone (worst of `lmg_tx_pack`, `lmg_replay`, `lmg_fec` decoder, `lmg_crc` checker, `lmg_phy_adapt`, `lmg_red_out`, `lmg_rx_order`, `lmg_rx_unpack`) | at least 0 ps | 56.0 ps (`lmg_rx_order` with `Sec` at 0, TNS 0, from the input `rx_flit` into the NAK frontier), met; `lmg_tx_pack` 102.2 ps; the others 229.3 ps or more (`lmg_replay` 319.9 ps), see `doc/synthesis.rst` | not run | `make synth-UNIT` |
 | The same, parts of units too large to run whole (`lmg_red_lane`, `lmg_red_stage`, `lmg_sec_aes_pipe`, `lmg_sec_ghash`) | at least 0 ps | -19.9 ps (`lmg_red_stage`, TNS -73.6 ps, from an input with the 30% input delay), missed; `lmg_red_lane` 274.6 ps | 330.8 ps (`lmg_sec_aes_pipe`), 878.6 ps (`lmg_sec_ghash`) | `make synth-UNIT` |
 | The same, `lmg_red_ctx`, `lmg_red_gate`, `lmg_red_alu` and `lmg_sec` | at least 0 ps | `lmg_red_alu` bottom-up -94.4 ps (TNS -16,204.8 ps, `make synth-bottom-up-lmg_red_alu`, before the carry select), missed; `lmg_red_ctx` not finished (stopped after 44 minutes in ABC on its second run), `lmg_red_gate` alone synthesized but its timing did not finish, see `doc/synthesis.rst` | `lmg_sec` bottom-up -247.7 ps (TNS -35,541.9 ps), missed, on paths from the inputs `stage_valid` and `link` into the receive AES pipelines; hold +71.7 ps; BC setup +585.1 ps; 3,134,192 cells, 14 macros (`fakeram7_64x256`), see `doc/synthesis.rst` | `make synth-UNIT`; `lmg_sec`: `make synth-models-lmg_sec` |
