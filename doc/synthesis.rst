@@ -389,7 +389,7 @@ register of one stage into the lanes of the next), ``lmg_rx_unpack`` (321.5 ps, 
 reorder RAM output) and ``lmg_rx_buffer`` (326.0 ps). The tile holds 424 macros (136
 ``fakeram7_256x256`` and 288 ``fakeram7_64x256``). The first pass gave 66.7 ps at WC. The BC
 hold figure is before clock tree synthesis and hold repair, and is given for information only.
-The whole run, with every leaf synthesized again, took 2 hours 44 minutes on a machine shared
+The whole run, with every leaf synthesized again, took 157 minutes on a machine shared
 with CI and other flow runs.
 
 The run below is the earlier one. The first pass of ``make synth`` gave -405.7 ps setup (TNS -2,570.2 ps) at WC, in 79 s at
