@@ -52,8 +52,9 @@ TOP_TESTS_LONG := gbn_1e3
 TOP_TESTS_RANDOM := $(addprefix random_regress_s,1 2 3 4 5 6 7 8)
 # Seeds whose bring-up has a peer restart next to a training exit. Their configuration also
 # depends on the simulator seed, so each runs with its own.
-TOP_TESTS_RANDOM_OWN_SEED := $(addprefix random_regress_s,38 44 46)
-$(foreach s,38 44 46,$(eval TOP_ARGS_default_random_regress_s$(s) := +verilator+seed+$(s)))
+TOP_RANDOM_OWN_SEEDS := 38 44 46
+TOP_TESTS_RANDOM_OWN_SEED := $(addprefix random_regress_s,$(TOP_RANDOM_OWN_SEEDS))
+$(foreach s,$(TOP_RANDOM_OWN_SEEDS),$(eval TOP_ARGS_default_random_regress_s$(s) := +verilator+seed+$(s)))
 TOP_TESTS_default := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) $(TOP_TESTS_RANDOM) $(TOP_TESTS_RANDOM_OWN_SEED)
 TOP_TESTS_link := $(TOP_TESTS_LINK) gbn_1e3
 TOP_TESTS_sec := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) gbn_1e3 sec_reset_rekey sec_key_rotation \
