@@ -129,7 +129,7 @@ SYN_UNITS ?= lmg_crc lmg_fec lmg_tx_pack lmg_replay lmg_rx_order lmg_red_alu lmg
 SYN_PARTS ?= lmg_red_lane lmg_sec_aes_pipe lmg_sec_ghash
 # Units laid out by make pnr, a unit with other than default parameters written as a leaf above
 PNR_UNITS ?= lmg_lsm lmg_phy_adapt lmg_crc lmg_crc/check lmg_fec lmg_fec/decode lmg_replay \
-             lmg_red_out lmg_red_lane
+             lmg_red_out lmg_red_lane lmg_rx_unpack lmg_regs lmg_apb_bridge lmg_red_ctx/small
 ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/syn
 
@@ -160,6 +160,8 @@ SYN_PARAMS_lmg_crc        := Check 0
 SYN_PARAMS_lmg_crc/check  := Check 1
 SYN_PARAMS_lmg_fec        := Decode 0
 SYN_PARAMS_lmg_fec/decode := Decode 1
+# Context unit at 16 contexts, for layout and gate-level simulation only
+SYN_PARAMS_lmg_red_ctx/small := Cfg lmg_pkg::LmgCfgSmall
 # Leaf runs at once, each with NUM_CORES threads
 SYN_LEAF_JOBS ?= 2
 

@@ -96,6 +96,15 @@ package lmg_pkg;
     RxBufferGranules: 2048
   };
 
+  // Reduction engine at 16 contexts, for the layout of lmg_red_ctx only
+  localparam lmg_cfg_t LmgCfgSmall = '{
+    EnableReduction: 1'b1,
+    EnableSec: 1'b0,
+    NumContexts: 16,
+    StagingSlots: 256,
+    RxBufferGranules: 2048
+  };
+
   // Configuration of this build, chosen by the file list
 `ifdef LMG_BUILD_LINK
   localparam lmg_cfg_t LmgCfgBuild = LmgCfgLink;
