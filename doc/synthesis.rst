@@ -45,6 +45,11 @@ flow's own variables, for example::
    make synth-lmg_fec FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"
    make synth-lmg_crc FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"
 
+A configuration struct is given the same way, by the name of a configuration of ``lmg_pkg``.
+``lmg_red_ctx`` at 16 contexts, for example, is::
+
+   make synth-lmg_red_ctx FLOW_VARIANT=small VERILOG_TOP_PARAMS="Cfg lmg_pkg::LmgCfgSmall"
+
 ``make synth`` keeps every unit of the tile above 1,000 NAND2 equivalents as its own module
 (``SYNTH_HIERARCHICAL``), so that the report can give the cells and area of each unit. Note
 that synthesis does not optimize across a kept module boundary, so the tile's slack after
@@ -424,8 +429,9 @@ Verilog. It first asks the flow for ``build/syn/results/asap7/UNIT/VARIANT/1_2_y
 which synthesizes the unit when the netlist is missing or older than the RTL, and then
 compiles the netlist with the unit's testbench from ``dv/gate/``, the standard-cell models of
 the platform and the macro models of ``syn/models/``. A variant has its own testbench
-(``tb_gate_crc_check`` and ``tb_gate_fec_decode``), which sets the parameter only when it runs
-on the RTL, because the netlist has it built in. The run is zero-delay without SDF, so it
+(``tb_gate_crc_check``, ``tb_gate_fec_decode`` and ``tb_gate_red_ctx_small``), which sets the
+parameter only when it runs on the RTL, because the netlist has it built in. The testbench of
+``lmg_apb_bridge`` drives ``pclk`` and ``clk`` at unrelated periods (24 ns and 10 ns). The run is zero-delay without SDF, so it
 checks function and reset but not timing. The testbenches and their results are described in
 the test plan (section Gate-level simulation).
 
@@ -819,14 +825,42 @@ form at elaboration, which gives the 979.5 ps above.
 Layout results
 ~~~~~~~~~~~~~~
 
-``make pnr`` lays out the units below one at a time, each flat and at the parameters it has
-in the tile, with ``lmg_red_out`` at 256 contexts. The ``lmg_crc`` checker and the ``lmg_fec``
-decoder are the leaves ``lmg_crc/check`` and ``lmg_fec/decode`` of ``PNR_UNITS``. Their
-targets are ``make pnr-lmg_crc_check`` and ``make pnr-lmg_fec_decode``, which run the flow
-with the leaf's variant and top parameters (``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"``
-and ``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"``), as ``make synth`` does. The flow
-places the core at 35 % utilization. The runs below used four threads (``NUM_CORES=4``),
-except ``lmg_red_out``, which used three.
+``make pnr`` lays out the units of ``PNR_UNITS`` one at a time, each flat. Every unit but one
+has the parameters it has in the tile, with ``lmg_red_out`` at 256 contexts.
+
+======================================= ====================================================
+Unit                                    Target
+======================================= ====================================================
+``lmg_lsm``                             ``make pnr-lmg_lsm``
+``lmg_phy_adapt``                       ``make pnr-lmg_phy_adapt``
+``lmg_crc`` generator and checker       ``make pnr-lmg_crc`` and ``make pnr-lmg_crc_check``
+``lmg_fec`` encoder and decoder         ``make pnr-lmg_fec`` and ``make pnr-lmg_fec_decode``
+``lmg_replay``                          ``make pnr-lmg_replay``
+``lmg_red_out``                         ``make pnr-lmg_red_out``
+``lmg_red_lane``                        ``make pnr-lmg_red_lane``
+``lmg_rx_unpack``                       ``make pnr-lmg_rx_unpack``
+``lmg_regs`` (register block)           ``make pnr-lmg_regs``
+``lmg_apb_bridge`` (register block)     ``make pnr-lmg_apb_bridge``
+``lmg_red_ctx`` at 16 contexts          ``make pnr-lmg_red_ctx_small``
+======================================= ====================================================
+
+The ``lmg_crc`` checker, the ``lmg_fec`` decoder and ``lmg_red_ctx`` at 16 contexts are the
+leaves ``lmg_crc/check``, ``lmg_fec/decode`` and ``lmg_red_ctx/small`` of ``PNR_UNITS``. Their
+targets run the flow with the leaf's variant and top parameters, as ``make synth`` does
+(``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"``, ``FLOW_VARIANT=decode
+VERILOG_TOP_PARAMS="Decode 1"`` and ``FLOW_VARIANT=small VERILOG_TOP_PARAMS="Cfg
+lmg_pkg::LmgCfgSmall"``). ``LmgCfgSmall`` is a configuration of ``lmg_pkg`` that differs from
+the default build only in its 16 contexts, and no shipped build uses it. At 256 contexts the
+context table alone is too large to lay out (see below), so the unit is laid out at the
+reduced size, which keeps every part of its logic. The unit holds the 40
+``fakeram7_256x256`` macros of the staging RAMs, whose size does not depend on the contexts,
+and ``syn/config.mk`` gives it the same 10 um macro halo as ``lmg_replay``.
+
+The register block of the tile is ``lmg_apb_bridge`` and ``lmg_regs``. Each is laid out as a
+unit of its own, the bridge with both clocks. ``lmg_red_regs`` is the register window of the
+reduction engine and is laid out as part of ``lmg_red_ctx``. The flow places the core at 35 %
+utilization. The runs below used four threads (``NUM_CORES=4``), except ``lmg_red_out``,
+which used three.
 
 ``lmg_red_out`` has 5,452 pins, which do not fit on the edge of the die at 35 % utilization
 (PPL-0024). At two tracks per pin on M4 and M5 (48 nm pitch) they need about 525 um of edge,
@@ -836,6 +870,16 @@ synthesis, the worst by 201 ps, and the stock limit of hold buffers (20 % of the
 was reached at -64.8 ps (RSZ-0060). ``syn/hold_buffers.tcl`` raises the limit to 50 % for this
 unit only, and hold repair then met hold with 5,636 buffers. The clock and the port delays are
 unchanged.
+
+``lmg_rx_unpack`` has 4,806 pins (1,871 inputs and 2,935 outputs). At the same two tracks per
+pin they need about 460 um of edge, against about 360 um for the die that 35 % utilization
+gives its 2,562 um2 of cells. ``syn/config.mk`` therefore gives it a 150 um square die with a
+2 um core margin, about 12 % utilization, which leaves the same margin over the pin edge as the
+die of ``lmg_red_out``. Its 1,792 data registers take their inputs straight from the ports, as
+the end points of ``lmg_red_out`` that missed hold do, so the same 50 % limit of hold buffers
+is set for it. That limit has not been tested on this unit. The other new units fit their pins
+at 35 % utilization: ``lmg_regs`` has 1,230 pins, ``lmg_apb_bridge`` 184 and ``lmg_red_ctx``
+at 16 contexts 8,281, whose die is set by the area of its macros.
 
 A layout passes when every signal net is routed, the router leaves no DRC violation, and setup
 and hold slack are at least 0 at WC and BC after clock tree synthesis and routing, at
@@ -862,22 +906,28 @@ peak was 13.7 GB, in detailed routing.
 
 The following layouts did not finish:
 
-=============================================== ==================== ==================================
-Unit (make target)                              Stopped in           Reason
-=============================================== ==================== ==================================
-``lmg_phy_adapt`` (``make pnr-lmg_phy_adapt``)  Clock tree synthesis Hold repair on the input registers
-                                                                     reached the flow's limit on added
-                                                                     buffers (see the known issues)
-``lmg_crc`` (``make pnr-lmg_crc``)              Detailed routing     Ended by signal 9 at 4.5 GB while
-                                                                     the machine was short of memory
-``lmg_replay`` (``make pnr-lmg_replay``)        Power grid           PDN-0179, a 1.1 um channel
-                                                                     between two of its eight RAM
-                                                                     macros has no ground strap.
-                                                                     A 10 um halo passes the
-                                                                     floorplan, the rest is not run
-``lmg_crc`` checker and ``lmg_fec`` decoder     Not started          The layouts run one at a time and
-                                                                     these had not started
-=============================================== ==================== ==================================
+================================================= ==================== ==================================
+Unit (make target)                                Stopped in           Reason
+================================================= ==================== ==================================
+``lmg_phy_adapt`` (``make pnr-lmg_phy_adapt``)    Clock tree synthesis Hold repair on the input registers
+                                                                       reached the flow's limit on added
+                                                                       buffers (see the known issues)
+``lmg_crc`` (``make pnr-lmg_crc``)                Detailed routing     Ended by signal 9 at 4.5 GB while
+                                                                       the machine was short of memory
+``lmg_replay`` (``make pnr-lmg_replay``)          Power grid           PDN-0179, a 1.1 um channel
+                                                                       between two of its eight RAM
+                                                                       macros has no ground strap.
+                                                                       A 10 um halo passes the
+                                                                       floorplan, the rest is not run
+``lmg_crc`` checker and ``lmg_fec`` decoder       Not started          The layouts run one at a time and
+                                                                       these had not started
+``lmg_rx_unpack`` (``make pnr-lmg_rx_unpack``)    Not started          Added to ``PNR_UNITS`` after the
+                                                                       runs above
+``lmg_regs`` (``make pnr-lmg_regs``)              Not started          The same
+``lmg_apb_bridge`` (``make pnr-lmg_apb_bridge``)  Not started          The same
+``lmg_red_ctx`` at 16 contexts                    Not started          The same (``make
+                                                                       pnr-lmg_red_ctx_small``)
+================================================= ==================== ==================================
 
 The following units are not laid out:
 
@@ -890,9 +940,7 @@ Unit                                    Reason
 ``lmg_sec``                             About 3.1 million cells and 14 macros after
                                         synthesis
 ``lmg_red_ctx`` at 256 contexts         Its table alone holds about 471,000 cells
-``lmg_rx_unpack``, ``lmg_regs``,        Not run yet, although they are small enough
-``lmg_red_regs``, ``lmg_apb_bridge``
-and ``lmg_red_ctx`` at 16 contexts
+``lmg_red_regs`` alone                  Laid out inside ``lmg_red_ctx`` at 16 contexts
 ======================================= ===================================================
 
 Not run
@@ -930,4 +978,4 @@ The following runs were not made or did not finish:
   the tile the tables are registers, so the gate is timed inside ``lmg_red_ctx``, whose report
   lists it as a unit.
 - ``make gatesim`` covers the units of ``PNR_UNITS`` only. The tile has not been simulated at
-  gate level.
+  gate level, and ``lmg_red_ctx`` only at 16 contexts.

@@ -970,73 +970,125 @@ the first clock edge to the end. Each output is reported as known in every cycle
 cycles in which it was X or Z. Then it runs one directed test whose expected values do not come
 from the design.
 
-======================== ====================== =================================================
-Unit (testbench)         Outputs checked        Directed test
-======================== ====================== =================================================
-``lmg_crc``              ``out_half.valid``,    16 flits (all zeros, all ones and 14 random ones
-(``tb_gate_crc``)        ``out_half.second``,   from seed 1), halves back to back and 0 to 2
-                         ``out_flit.valid``,    idle cycles between flits. Every half must leave
-                         ``out_flit.good``,     in order 2 cycles after it entered, with bytes
-                         ``out_ctl.valid``,     240 to 247 equal to the CRC-64/XZ written by
-                         ``crc_error``          ``dv/gate/crc_vectors.py`` and every other byte
-                                                unchanged. The checker outputs must stay low.
-                                                All 32 halves must arrive.
-``lmg_replay``           ``new_ready``,         Six flits are sent, then ACK 3, NAK 4 and ACK 6
-(``tb_gate_replay``)     ``nak_taken``,         arrive on ``rx_ctl``, and a seventh flit is left
-                         ``tx_half.valid``,     unacknowledged with a replay period of 100
-                         ``tx_half.second``,    cycles until it is replayed, then ACK 7. Flit 4
-                         ``ack_point``,         must be replayed exactly once, 3 or 4 cycles
-                         ``retrain_request``,   after the NAK, the timer must expire once, 98
-                         ``flit_sent``,         to 102 cycles after the seventh flit went out,
-                         ``replay``,            and replay it within 6 cycles, and
-                         ``go_back_n``,         ``ack_point`` must follow every ACK within 8
-                         ``timer_expiry``,      cycles. At the end the counts must be 7 data
-                         ``nak_received``       flits, 2 replays, 1 expiry, 1 NAK received, no
-                                                go-back-N pass, no retrain request and at
-                                                least one null flit.
-``lmg_lsm``              ``link``, ``status``,  The link is enabled with no peer and a training
-(``tb_gate_lsm``)        ``phy_ctl``,           time-out of 200 cycles, then disabled after 600
-                         ``retrain_event``,     cycles. The link must enter training and time
-                         ``timeout_event``      out at least once.
-``lmg_phy_adapt``        ``tx_lane_valid``,     The transmit lanes are looped back to the
-(``tb_gate_phy_adapt``)  ``rx_half.valid``,     receive lanes with training words enabled for
-                         ``rx_half.second``,    400 cycles. Training words must go out and the
-                         ``phy_status``         receiver must lock to them.
-``lmg_crc`` checker      ``out_flit.valid``,    The 16 flits of the generator test, with their
-(``tb_gate_crc_check``)  ``out_flit.good``,     CRC from ``dv/gate/crc_vectors.py``. Every
-                         ``out_ctl.valid``,     fourth flit has one bit flipped and flit 5 is
-                         ``crc_error``,         flagged by ``in_bad``. Every flit must leave in
-                         ``out_half.valid``     order with its data, good only when clean and
-                                                not flagged, with its header valid exactly when
-                                                good and a CRC error exactly when corrupted and
-                                                not flagged.
-``lmg_fec`` encoder      ``out_half.valid``,    Four sets of flits A, B and A xor B from random
-(``tb_gate_fec``)        ``out_half.second``,   data, then a zero flit. Every half must leave in
-                         ``out_uncorrectable``, order with the bytes ahead of the parity
-                         ``out_corrected``      unchanged, the parity of A xor B must be the xor
-                                                of the parities, the zero flit must get zero
-                                                parity and the decoder flags must stay low.
-``lmg_fec`` decoder      ``out_half.valid``,    Twelve flits in turn zero, zero with one wrong
-(``tb_gate_fec_decode``) ``out_half.second``,   byte (in either half) and random. A zero flit
-                         ``out_uncorrectable``, must leave zero and unflagged, and one with a
-                         ``out_corrected``      wrong byte zero and flagged corrected. At least
-                                                one random flit must be flagged uncorrectable.
-``lmg_red_out``          ``result_valid``,      FP32 beats of three enabled contexts, each issued
-(``tb_gate_red_out``)    ``free_valid``,        and returned by the ALU 3 cycles later: a clean
-                         ``free_context``,      beat, a beat with a residue error, the same beat
-                         ``rewind``, ``stall``, again with the error, and a clean beat while a
-                         ``residue_event``,     port of the mask is not ready. There must be
-                         ``poisoned_event``,    exactly 3 results to ports 0 and 2, 3 frees, 1
-                         ``result_event``       rewind, 2 residue errors, 1 poisoned result and
-                                                at least one stall cycle.
-``lmg_red_lane``         Every output           64 beats one a cycle, integer sums of random
-(``tb_gate_red_lane``)                          words with every fourth beat an exact FP32 sum,
-                                                and a residue error injected on beat 40. The
-                                                lane has no reset, so every output is checked
-                                                from the fifth edge on. Each sum must be exact
-                                                5 cycles later, and the injected beat alone must
-                                                raise ``word_check`` and ``fp32_check``.
-======================== ====================== =================================================
+============================= ====================== =================================================
+Unit (testbench)              Outputs checked        Directed test
+============================= ====================== =================================================
+``lmg_crc``                   ``out_half.valid``,    16 flits (all zeros, all ones and 14 random ones
+(``tb_gate_crc``)             ``out_half.second``,   from seed 1), halves back to back and 0 to 2
+                              ``out_flit.valid``,    idle cycles between flits. Every half must leave
+                              ``out_flit.good``,     in order 2 cycles after it entered, with bytes
+                              ``out_ctl.valid``,     240 to 247 equal to the CRC-64/XZ written by
+                              ``crc_error``          ``dv/gate/crc_vectors.py`` and every other byte
+                                                     unchanged. The checker outputs must stay low.
+                                                     All 32 halves must arrive.
+``lmg_replay``                ``new_ready``,         Six flits are sent, then ACK 3, NAK 4 and ACK 6
+(``tb_gate_replay``)          ``nak_taken``,         arrive on ``rx_ctl``, and a seventh flit is left
+                              ``tx_half.valid``,     unacknowledged with a replay period of 100
+                              ``tx_half.second``,    cycles until it is replayed, then ACK 7. Flit 4
+                              ``ack_point``,         must be replayed exactly once, 3 or 4 cycles
+                              ``retrain_request``,   after the NAK, the timer must expire once, 98
+                              ``flit_sent``,         to 102 cycles after the seventh flit went out,
+                              ``replay``,            and replay it within 6 cycles, and
+                              ``go_back_n``,         ``ack_point`` must follow every ACK within 8
+                              ``timer_expiry``,      cycles. At the end the counts must be 7 data
+                              ``nak_received``       flits, 2 replays, 1 expiry, 1 NAK received, no
+                                                     go-back-N pass, no retrain request and at
+                                                     least one null flit.
+``lmg_lsm``                   ``link``, ``status``,  The link is enabled with no peer and a training
+(``tb_gate_lsm``)             ``phy_ctl``,           time-out of 200 cycles, then disabled after 600
+                              ``retrain_event``,     cycles. The link must enter training and time
+                              ``timeout_event``      out at least once.
+``lmg_phy_adapt``             ``tx_lane_valid``,     The transmit lanes are looped back to the
+(``tb_gate_phy_adapt``)       ``rx_half.valid``,     receive lanes with training words enabled for
+                              ``rx_half.second``,    400 cycles. Training words must go out and the
+                              ``phy_status``         receiver must lock to them.
+``lmg_crc`` checker           ``out_flit.valid``,    The 16 flits of the generator test, with their
+(``tb_gate_crc_check``)       ``out_flit.good``,     CRC from ``dv/gate/crc_vectors.py``. Every
+                              ``out_ctl.valid``,     fourth flit has one bit flipped and flit 5 is
+                              ``crc_error``,         flagged by ``in_bad``. Every flit must leave in
+                              ``out_half.valid``     order with its data, good only when clean and
+                                                     not flagged, with its header valid exactly when
+                                                     good and a CRC error exactly when corrupted and
+                                                     not flagged.
+``lmg_fec`` encoder           ``out_half.valid``,    Four sets of flits A, B and A xor B from random
+(``tb_gate_fec``)             ``out_half.second``,   data, then a zero flit. Every half must leave in
+                              ``out_uncorrectable``, order with the bytes ahead of the parity
+                              ``out_corrected``      unchanged, the parity of A xor B must be the xor
+                                                     of the parities, the zero flit must get zero
+                                                     parity and the decoder flags must stay low.
+``lmg_fec`` decoder           ``out_half.valid``,    Twelve flits in turn zero, zero with one wrong
+(``tb_gate_fec_decode``)      ``out_half.second``,   byte (in either half) and random. A zero flit
+                              ``out_uncorrectable``, must leave zero and unflagged, and one with a
+                              ``out_corrected``      wrong byte zero and flagged corrected. At least
+                                                     one random flit must be flagged uncorrectable.
+``lmg_red_out``               ``result_valid``,      FP32 beats of three enabled contexts, each issued
+(``tb_gate_red_out``)         ``free_valid``,        and returned by the ALU 3 cycles later: a clean
+                              ``free_context``,      beat, a beat with a residue error, the same beat
+                              ``rewind``, ``stall``, again with the error, and a clean beat while a
+                              ``residue_event``,     port of the mask is not ready. There must be
+                              ``poisoned_event``,    exactly 3 results to ports 0 and 2, 3 frees, 1
+                              ``result_event``       rewind, 2 residue errors, 1 poisoned result and
+                                                     at least one stall cycle.
+``lmg_red_lane``              Every output           64 beats one a cycle, integer sums of random
+(``tb_gate_red_lane``)                               words with every fourth beat an exact FP32 sum,
+                                                     and a residue error injected on beat 40. The
+                                                     lane has no reset, so every output is checked
+                                                     from the fifth edge on. Each sum must be exact
+                                                     5 cycles later, and the injected beat alone must
+                                                     raise ``word_check`` and ``fp32_check``.
+``lmg_rx_unpack``             ``out_keep``,          Five flits framed by hand: a 3-granule message
+(``tb_gate_rx_unpack``)       ``out_pos``,           on VC 0 beside an 11-granule start on VC 1, the
+                              ``out_last``,          end of that message and a 1-granule message on
+                              ``out_error``,         VC 3, a continuation without a start (dropped)
+                              ``out_count``,         and a 2-granule message, 9 granules of VC 2 in
+                              ``out_fix_prev``,      engine mode and the same 9 in link mode. One
+                              ``out_drop``,          cycle after each flit the keep masks, places,
+                              ``out_done``,          last and error bits, counts, drops, ends and
+                              ``out_tail_valid``,    tail places must equal those worked out in the
+                              ``out_tail_pos``,      testbench and the data must be the slots sent.
+                              valid bits of          The engine-mode granules must leave on
+                              ``red_granules``       ``red_granules`` in two halves of 7 slots, in
+                                                     order and unchanged, and never in link mode.
+``lmg_regs``                  ``core_done``,         Accesses on the core side with the offsets of
+(``tb_gate_regs``)            ``core_error``,        the C header: the identity and build words, a
+                              ``core_rdata``,        reset value (heartbeat of port 1, 4,096), a
+                              ``port_ctrl``,         byte-strobed scratch write, the replay fields
+                              ``red_reg_req.valid``, of port 2 (read back and seen at the port), a
+                              valid bits of          retrain of port 3, three flit-sent events of
+                              ``sec_reg_req``,       port 0 with their interrupt enabled, a read of
+                              ``irq``                the reduction window answered 3 cycles later,
+                                                     and reads of the security window and an
+                                                     unused global offset. Each read must return
+                                                     the value given, the counter 3 and the window
+                                                     its answer. The last two must fail, with no
+                                                     security request in the default build. There
+                                                     must be exactly 1 reduction request, 1
+                                                     retrain pulse and an interrupt.
+``lmg_apb_bridge``            ``core_req``,          APB transfers on a 24 ns ``pclk`` against a
+(``tb_gate_apb_bridge``)      ``core_write``,        core model on the 10 ns ``clk`` that answers 2
+                              ``core_addr``,         cycles after a request: a strobed write, a
+                              ``core_strb``,         read, a read that the core refuses, a write
+                              ``apb_rsp.pready``,    during a core reset alone and a read after it.
+                              ``apb_rsp.pslverr``,   The write must reach the core with its fields,
+                              ``apb_rsp.prdata``     the reads must return the data of the core
+                                                     model, the refusal and the transfer in core
+                                                     reset must end with PSLVERR, and the latter
+                                                     must not reach the core. There must be
+                                                     exactly 4 core requests.
+``lmg_red_ctx`` at 16         ``reg_rsp.valid``,     The engine is enabled and context 5 set up
+contexts                      ``reg_rsp.error``,     through ``reg_req`` as an INT32 sum of ranks 0
+(``tb_gate_red_ctx_small``)   ``irq``, ``discard``,  and 1 on ports 0 and 2. Its configuration must
+                              ``alu_req.valid``,     read back, and a read of context 16 must fail.
+                              ``alu_inject.valid``,  Both ranks of chunk 0 arrive as engine-mode
+                              ``port_mask``,         messages with random blocks and their
+                              ``ctx_enable``,        checksums, rank 1 first. Exactly one chunk
+                              ``free_chunk``         must issue, with the tag of the context, the
+                                                     sum of both checksums and the blocks in rank
+                                                     order. A contribution to context 20 on port 1
+                                                     and one on port 3, which holds no rank, must
+                                                     each raise ``discard`` once on their port,
+                                                     and the discard counter must read 2.
+============================= ====================== =================================================
 
 The CRC script computes CRC-64/XZ bit by bit from the polynomial of the interface
 specification, checks it against the check value given there before it writes any vector, and

@@ -55,8 +55,18 @@ export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
 export LMG_HOLD_BUFFER_PERCENT = 50
 endif
 
+# About 4,810 pins need a die edge of at least 460 um at two tracks per pin
+ifeq ($(DESIGN_NAME),lmg_rx_unpack)
+export CORE_UTILIZATION =
+export DIE_AREA  = 0 0 150 150
+export CORE_AREA = 2 2 148 148
+# Its 1,792 data registers are fed straight from input ports, as in lmg_red_out
+export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
+export LMG_HOLD_BUFFER_PERCENT = 50
+endif
+
 # Room between the RAM macros for the power grid rails
-ifeq ($(DESIGN_NAME),lmg_replay)
+ifneq ($(filter lmg_replay lmg_red_ctx,$(DESIGN_NAME)),)
 export MACRO_PLACE_HALO = 10 10
 endif
 

@@ -36,7 +36,8 @@ module tb_gate_red_ctx_small;
   localparam int TimeoutCycles = 200;
   localparam int Context = 5;
   localparam int OutOfRange = 20;
-  localparam logic [1:0][1:0] RankPorts = {2'd2, 2'd0};
+  localparam int Rank0Port = 0;
+  localparam int Rank1Port = 2;
   localparam int SlotCount = 4;
 
   logic                                         clk;
@@ -97,7 +98,7 @@ module tb_gate_red_ctx_small;
   integer discards[NumPorts];
   integer issues = 0;
   logic [TagBits-1:0] issue_tag;
-  logic [NumPorts-1:0][BlockBits-1:0] issue_operand;
+  logic [NumPorts*BlockBits-1:0] issue_operand;
 
   initial for (int p = 0; p < NumPorts; p++) discards[p] = 0;
 
@@ -141,19 +142,18 @@ module tb_gate_red_ctx_small;
   // Contribution of one port: header granule and eight block granules, seven a cycle
   task automatic contribute(input int port, input int context_id, input int rank,
                             input logic [BlockBits-1:0] block);
-    logic [8:0][GranuleBits-1:0] message;
+    logic [9*GranuleBits-1:0] message;
     logic [31:0] checksum;
 
     #1 checksum = '0;
     for (int w = 0; w < BlockWords; w++) checksum = checksum + block[32*w+:32];
-    message[0] = '0;
-    message[0][31:0] = checksum;
-    message[0][39:32] = 8'(context_id);
-    message[0][55:40] = '0;
-    message[0][57:56] = 2'(rank);
-    message[0][59:58] = 2'(FmtInt32);
-    message[0][61:60] = 2'(OpSum);
-    for (int g = 1; g < 9; g++) message[g] = block[GranuleBits*(g-1)+:GranuleBits];
+    message = '0;
+    message[31:0] = checksum;
+    message[39:32] = 8'(context_id);
+    message[57:56] = 2'(rank);
+    message[59:58] = 2'(FmtInt32);
+    message[61:60] = 2'(OpSum);
+    message[9*GranuleBits-1:GranuleBits] = block;
     for (int g = 0; g < 9; g++) begin
       int slot;
       slot = g % SlotsPerHalf;
@@ -162,7 +162,7 @@ module tb_gate_red_ctx_small;
         #1 granules = '0;
       end
       granules[(port*SlotsPerHalf+slot)*GranuleWidth+:GranuleWidth] =
-          {1'b1, g == 0, g == 8, 2'd2, message[g]};
+          {1'b1, g == 0, g == 8, 2'd2, message[g*GranuleBits+:GranuleBits]};
     end
     @(posedge clk);
     #1 granules = '0;
@@ -173,7 +173,7 @@ module tb_gate_red_ctx_small;
     for (int w = 0; w < BlockWords; w++) random_block[32*w+:32] = $urandom;
   endfunction
 
-  logic [1:0][BlockBits-1:0] blocks;
+  logic [2*BlockBits-1:0]    blocks;
   logic [31:0]              checksum_sum;
   integer                   waited;
 
@@ -198,13 +198,13 @@ module tb_gate_red_ctx_small;
 
     // Enable the engine and set up one INT32 sum over ports 0 and 2
     access(1'b1, RedCtrl, 32'h1);
-    for (int r = 0; r < 2; r++) begin
-      access(1'b1, CtxBase + 14'(Context) * CtxStride + CtxSlots + 14'(4 * int'(RankPorts[r])),
-             32'(SlotCount) << 16 | 32'(8 * r));
-    end
+    access(1'b1, CtxBase + 14'(Context) * CtxStride + CtxSlots + 14'(4 * Rank0Port),
+           32'(SlotCount) << 16);
+    access(1'b1, CtxBase + 14'(Context) * CtxStride + CtxSlots + 14'(4 * Rank1Port),
+           32'(SlotCount) << 16 | 32'(SlotCount));
     access(1'b1, CtxBase + 14'(Context) * CtxStride,
            32'h1 | (32'(FmtInt32) << 1) | (32'(OpSum) << 3) | (32'd2 << 5) |
-           (32'(RankPorts[0]) << 8) | (32'(RankPorts[1]) << 10));
+           (32'(Rank0Port) << 8) | (32'(Rank1Port) << 10));
     access(1'b0, CtxBase + 14'(Context) * CtxStride, '0);
     if (read_error !== 1'b0 || read_data !== 32'h0845) fail($sformatf("context %0d reads %h", Context, read_data));
     if (ctx_enable !== 16'(1 << Context)) fail($sformatf("context enables %b", ctx_enable));
@@ -215,12 +215,13 @@ module tb_gate_red_ctx_small;
     $display("%s: context %0d set up, context %0d refused", TestName, Context, NumContexts);
 
     // Send both ranks of chunk 0, rank 1 first
-    for (int r = 0; r < 2; r++) blocks[r] = random_block();
+    blocks = {random_block(), random_block()};
     checksum_sum = '0;
     for (int r = 0; r < 2; r++)
-      for (int w = 0; w < BlockWords; w++) checksum_sum = checksum_sum + blocks[r][32*w+:32];
-    contribute(RankPorts[1], Context, 1, blocks[1]);
-    contribute(RankPorts[0], Context, 0, blocks[0]);
+      for (int w = 0; w < BlockWords; w++)
+        checksum_sum = checksum_sum + blocks[r*BlockBits+32*w+:32];
+    contribute(Rank1Port, Context, 1, blocks[BlockBits+:BlockBits]);
+    contribute(Rank0Port, Context, 0, blocks[0+:BlockBits]);
 
     // Wait for the chunk to issue, then compare its tag and operands
     waited = 0;
@@ -235,8 +236,7 @@ module tb_gate_red_ctx_small;
         issue_tag[39:38] !== 2'(FmtInt32) || issue_tag[37:36] !== 2'(OpSum) ||
         issue_tag[35:33] !== 3'd2 || issue_tag[32] !== 1'b0 || issue_tag[31:0] !== checksum_sum)
       fail($sformatf("issue tag %h", issue_tag));
-    if (issue_operand[0] !== blocks[0] || issue_operand[1] !== blocks[1] ||
-        issue_operand[2] !== '0 || issue_operand[3] !== '0)
+    if (issue_operand[2*BlockBits-1:0] !== blocks || issue_operand[4*BlockBits-1:2*BlockBits] !== '0)
       fail("operands differ or are out of rank order");
 
     // Discard a contribution past the last context and one from a port without a rank

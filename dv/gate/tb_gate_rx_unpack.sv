@@ -90,13 +90,13 @@ module tb_gate_rx_unpack;
   end
 
   // Expected framing of one flit, one cycle after it
-  logic [NumVcs-1:0][NumSlots-1:0] want_keep;
+  logic [NumVcs*NumSlots-1:0]      want_keep;
   logic [NumSlots-1:0]             want_last;
   logic [NumSlots-1:0]             want_error;
-  logic [NumVcs-1:0][PosBits-1:0]  want_drop;
-  logic [NumVcs-1:0][DoneBits-1:0] want_done;
-  logic [NumVcs-1:0][PosBits-1:0]  want_tail;
-  logic [NumSlots-1:0][GranuleBits-1:0] slot_data;
+  logic [NumVcs*PosBits-1:0]       want_drop;
+  logic [NumVcs*DoneBits-1:0]      want_done;
+  logic [NumVcs*PosBits-1:0]       want_tail;
+  logic [NumSlots*GranuleBits-1:0] slot_data;
   integer compared = 0;
   integer red_compared = 0;
 
@@ -110,8 +110,8 @@ module tb_gate_rx_unpack;
     want_done = '0;
     want_tail = '0;
     for (int i = 0; i < NumSlots; i++) begin
-      slot_data[i] = {4{$urandom}};
-      in_body[i*GranuleBits+:GranuleBits] = slot_data[i];
+      slot_data[i*GranuleBits+:GranuleBits] = {$urandom, $urandom, $urandom, $urandom};
+      in_body[i*GranuleBits+:GranuleBits] = slot_data[i*GranuleBits+:GranuleBits];
     end
   endtask
 
@@ -120,18 +120,26 @@ module tb_gate_rx_unpack;
     in_body[DescLsb+5*slot+:5] = {eom, som, 2'(vc), 1'b1};
   endtask
 
+  // Expect the kept slots of one VC, its closed messages and its tail place
+  task automatic expect_vc(input int vc, input logic [NumSlots-1:0] keep, input int done,
+                           input int tail);
+    want_keep[vc*NumSlots+:NumSlots] = keep;
+    want_done[vc*DoneBits+:DoneBits] = DoneBits'(done);
+    want_tail[vc*PosBits+:PosBits] = PosBits'(tail);
+  endtask
+
   // Compare the outputs with the expected framing
   task automatic compare(input int flit);
-    logic [NumVcs-1:0][PosBits-1:0] count;
-    logic [NumSlots-1:0][PosBits-1:0] position;
+    logic [NumVcs*PosBits-1:0] count;
+    logic [NumSlots*PosBits-1:0] position;
 
     count = '0;
     position = '0;
     for (int v = 0; v < NumVcs; v++) begin
       for (int i = 0; i < NumSlots; i++) begin
-        if (want_keep[v][i]) begin
-          position[i] = count[v];
-          count[v] = count[v] + 1'b1;
+        if (want_keep[v*NumSlots+i]) begin
+          position[i*PosBits+:PosBits] = count[v*PosBits+:PosBits];
+          count[v*PosBits+:PosBits] = count[v*PosBits+:PosBits] + 1'b1;
         end
       end
     end
@@ -144,11 +152,12 @@ module tb_gate_rx_unpack;
     if (out_drop !== want_drop) fail($sformatf("flit %0d drops %h, expected %h", flit, out_drop, want_drop));
     if (out_done !== want_done) fail($sformatf("flit %0d done %h, expected %h", flit, out_done, want_done));
     for (int v = 0; v < NumVcs; v++) begin
-      if (out_tail_valid[v] !== (want_done[v] != 0))
+      if (out_tail_valid[v] !== (want_done[v*DoneBits+:DoneBits] != 0))
         fail($sformatf("flit %0d VC %0d tail valid %b", flit, v, out_tail_valid[v]));
-      if (want_done[v] != 0 && out_tail_pos[v*PosBits+:PosBits] !== want_tail[v])
+      if (want_done[v*DoneBits+:DoneBits] != 0 &&
+          out_tail_pos[v*PosBits+:PosBits] !== want_tail[v*PosBits+:PosBits])
         fail($sformatf("flit %0d VC %0d tail at %0d, expected %0d", flit, v,
-                       out_tail_pos[v*PosBits+:PosBits], want_tail[v]));
+                       out_tail_pos[v*PosBits+:PosBits], want_tail[v*PosBits+:PosBits]));
     end
     if (out_fix_prev !== '0) fail($sformatf("flit %0d fix_prev %b", flit, out_fix_prev));
     if (out_data !== slot_data) fail($sformatf("flit %0d data differs", flit));
@@ -174,7 +183,9 @@ module tb_gate_rx_unpack;
       int slot;
       slot = half * HalfSlots + i;
       granule = red_granules[i*GranuleWidth+:GranuleWidth];
-      expected = valid[slot] ? {1'b1, som[slot], eom[slot], 2'd2, slot_data[slot]} : '0;
+      expected = '0;
+      if (valid[slot])
+        expected = {1'b1, som[slot], eom[slot], 2'd2, slot_data[slot*GranuleBits+:GranuleBits]};
       if (granule !== expected) fail($sformatf("reduction granule of slot %0d differs", slot));
     end
     red_compared = red_compared + 1;
@@ -200,11 +211,9 @@ module tb_gate_rx_unpack;
     put(1, 0, 0, 0);
     put(2, 0, 0, 1);
     for (int i = 3; i < NumSlots; i++) put(i, 1, i == 3, 0);
-    want_keep[0] = 14'h0007;
-    want_keep[1] = 14'h3ff8;
+    expect_vc(0, 14'h0007, 1, 3);
+    expect_vc(1, 14'h3ff8, 0, 0);
     want_last[2] = 1'b1;
-    want_done[0] = 1;
-    want_tail[0] = 3;
     send(0, 1'b0);
     $display("%s: flit 0 compared", TestName);
 
@@ -212,14 +221,10 @@ module tb_gate_rx_unpack;
     #1 clear_flit();
     for (int i = 0; i < 5; i++) put(i, 1, 0, i == 4);
     put(5, 3, 1, 1);
-    want_keep[1] = 14'h001f;
-    want_keep[3] = 14'h0020;
+    expect_vc(1, 14'h001f, 1, 5);
+    expect_vc(3, 14'h0020, 1, 1);
     want_last[4] = 1'b1;
     want_last[5] = 1'b1;
-    want_done[1] = 1;
-    want_done[3] = 1;
-    want_tail[1] = 5;
-    want_tail[3] = 1;
     send(1, 1'b0);
     $display("%s: flit 1 compared", TestName);
 
@@ -229,11 +234,9 @@ module tb_gate_rx_unpack;
     put(0, 0, 0, 0);
     put(1, 1, 1, 0);
     put(2, 1, 0, 1);
-    want_keep[1] = 14'h0006;
-    want_drop[0] = 1;
+    expect_vc(1, 14'h0006, 1, 2);
+    want_drop[0+:PosBits] = 1;
     want_last[2] = 1'b1;
-    want_done[1] = 1;
-    want_tail[1] = 2;
     send(2, 1'b0);
     $display("%s: flit 2 compared", TestName);
 
@@ -241,10 +244,8 @@ module tb_gate_rx_unpack;
     #1 clear_flit();
     for (int i = 0; i < 9; i++) put(i, 2, i == 0, i == 8);
     put(9, 0, 1, 1);
-    want_keep[0] = 14'h0200;
+    expect_vc(0, 14'h0200, 1, 1);
     want_last[9] = 1'b1;
-    want_done[0] = 1;
-    want_tail[0] = 1;
     send(3, 1'b1);
     compare_red(0, 14'h01ff, 14'h0001, 14'h0100);
     @(negedge clk);
@@ -257,10 +258,8 @@ module tb_gate_rx_unpack;
     @(posedge clk);
     #1 clear_flit();
     for (int i = 0; i < 9; i++) put(i, 2, i == 0, i == 8);
-    want_keep[2] = 14'h01ff;
+    expect_vc(2, 14'h01ff, 1, 9);
     want_last[8] = 1'b1;
-    want_done[2] = 1;
-    want_tail[2] = 9;
     send(4, 1'b0);
     if (red_valid !== '0) fail("reduction granules in link mode");
     $display("%s: flit 4 compared", TestName);
