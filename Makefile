@@ -129,7 +129,7 @@ SYN_UNITS ?= lmg_crc lmg_fec lmg_tx_pack lmg_replay lmg_rx_order lmg_red_alu lmg
 SYN_PARTS ?= lmg_red_lane lmg_sec_aes_pipe lmg_sec_ghash
 # Units laid out by make pnr, a unit with other than default parameters written as a leaf above
 PNR_UNITS ?= lmg_lsm lmg_phy_adapt lmg_crc lmg_crc/check lmg_fec lmg_fec/decode lmg_replay \
-             lmg_red_out lmg_red_lane lmg_rx_unpack lmg_regs lmg_apb_bridge lmg_red_ctx/small
+             lmg_red_out lmg_red_lane lmg_rx_unpack lmg_regs lmg_apb_bridge
 ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/syn
 
@@ -160,7 +160,7 @@ SYN_PARAMS_lmg_crc        := Check 0
 SYN_PARAMS_lmg_crc/check  := Check 1
 SYN_PARAMS_lmg_fec        := Decode 0
 SYN_PARAMS_lmg_fec/decode := Decode 1
-# Context unit at 16 contexts, for layout and gate-level simulation only
+# Context unit at 16 contexts, for gate-level simulation only
 SYN_PARAMS_lmg_red_ctx/small := Cfg lmg_pkg::LmgCfgSmall
 # Leaf runs at once, each with NUM_CORES threads
 SYN_LEAF_JOBS ?= 2
@@ -303,9 +303,10 @@ $(foreach u,$(PNR_UNITS),$(if $(findstring /,$(u)),$(eval $(call pnr_rule,$(u)))
 pnr-%:
 	$(call pnr_steps,$*)
 
-# Gate-level simulation in Icarus of each unit that make pnr lays out, from its synthesized
-# netlist, with the cell models of the platform and the macro models of syn/models
-GATESIM_UNITS   ?= $(PNR_UNITS)
+# Gate-level simulation in Icarus of each unit that make pnr lays out, and of the context unit,
+# which is too large to lay out even at 16 contexts, from its synthesized netlist, with the cell
+# models of the platform and the macro models of syn/models
+GATESIM_UNITS   ?= $(PNR_UNITS) lmg_red_ctx/small
 GATESIM_TIMEOUT ?= 120
 ASAP7_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_, \
                       AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \

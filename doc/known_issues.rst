@@ -107,9 +107,11 @@ Features not built yet
   not finished, and the flat join (``make synth-bottom-up-lmg_sec``) has not been run.
 * ``make pnr`` lays out single units only (see the synthesis document, section Layout
   results). ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_sec`` and ``lmg_red_ctx`` at 256
-  contexts are too large to lay out on this machine. ``lmg_rx_unpack``, the register block
-  (``lmg_regs``, ``lmg_red_regs`` and ``lmg_apb_bridge``) and ``lmg_red_ctx`` at 16 contexts
-  have not been laid out yet. Of the units of ``PNR_UNITS``, ``lmg_lsm``, ``lmg_red_lane``,
+  contexts are too large to lay out on this machine, and so is ``lmg_red_ctx`` at 16 contexts
+  (245,256 cells after synthesis), whose netlist is simulated by ``make gatesim`` but not laid
+  out. ``lmg_rx_unpack`` and the register block (``lmg_regs`` and ``lmg_apb_bridge``) are in
+  ``PNR_UNITS`` but have not been laid out yet. ``lmg_red_regs``, the register window of the
+  reduction engine, is part of ``lmg_red_ctx`` and is not laid out alone. Of the units of ``PNR_UNITS``, ``lmg_lsm``, ``lmg_red_lane``,
   the ``lmg_fec`` encoder and ``lmg_red_out`` are routed and meet setup and hold at both
   corners. The layout of ``lmg_crc`` was ended by signal 9 in detailed routing at 4.5 GB
   while the machine was short of memory. The layout of ``lmg_replay`` stops in power grid generation at PDN-0179.
@@ -123,7 +125,7 @@ Features not built yet
   results). The ``lmg_crc`` checker and
   the ``lmg_fec`` decoder were stopped to free memory and have no finished layout.
 * No top-level test has run on a synthesized netlist. Gate-level simulation (``make
-  gatesim``) runs a unit testbench on the netlist of every unit of ``PNR_UNITS`` instead. The
+  gatesim``) runs a unit testbench on the netlist of every unit of ``GATESIM_UNITS`` instead. The
   tile's netlist will hold at least 5.3 million cells, and at the rate measured on
   ``lmg_crc`` Icarus would need about 60 GB to compile one tile and 23 GB to run it, while
   the top-level test runs two. ``make synth`` has not produced the tile's netlist either.

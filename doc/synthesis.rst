@@ -31,8 +31,8 @@ Command                         Result
                                 then the sign-off check below
 ``make pnr-UNIT``               The same for one unit, for example ``make pnr-lmg_fec`` or
                                 ``make pnr-lmg_fec_decode``
-``make gatesim``                Every unit of ``PNR_UNITS`` synthesized if needed, then its
-                                netlist simulated in Icarus (see Gate-level simulation)
+``make gatesim``                Every unit of ``GATESIM_UNITS`` synthesized if needed, then
+                                its netlist simulated in Icarus (see Gate-level simulation)
 ``make gatesim-UNIT``           The same for one unit, named as for ``make pnr-UNIT``
 ``make gatesim-rtl``            The same testbenches on the RTL in Verilator
 ``make gatesim-top``            Top-level tests with the netlists of seven units in one
@@ -424,16 +424,18 @@ before clock tree synthesis and hold repair, and is given for information only.
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-``make gatesim`` simulates the synthesized netlist of each unit of ``PNR_UNITS`` in Icarus
-Verilog. It first asks the flow for ``build/syn/results/asap7/UNIT/VARIANT/1_2_yosys.v``,
-which synthesizes the unit when the netlist is missing or older than the RTL, and then
-compiles the netlist with the unit's testbench from ``dv/gate/``, the standard-cell models of
-the platform and the macro models of ``syn/models/``. A variant has its own testbench
-(``tb_gate_crc_check``, ``tb_gate_fec_decode`` and ``tb_gate_red_ctx_small``), which sets the
-parameter only when it runs on the RTL, because the netlist has it built in. The testbench of
-``lmg_apb_bridge`` drives ``pclk`` and ``clk`` at unrelated periods (24 ns and 10 ns). The run is zero-delay without SDF, so it
-checks function and reset but not timing. The testbenches and their results are described in
-the test plan (section Gate-level simulation).
+``make gatesim`` simulates the synthesized netlist of each unit of ``GATESIM_UNITS`` in Icarus
+Verilog. The list holds every unit of ``PNR_UNITS`` and ``lmg_red_ctx`` at 16 contexts, which
+is too large to lay out (see Layout results). It first asks the flow for
+``build/syn/results/asap7/UNIT/VARIANT/1_2_yosys.v``, which synthesizes the unit when the
+netlist is missing or older than the RTL, and then compiles the netlist with the unit's
+testbench from ``dv/gate/``, the standard-cell models of the platform and the macro models of
+``syn/models/``. A variant has its own testbench (``tb_gate_crc_check``, ``tb_gate_fec_decode``
+and ``tb_gate_red_ctx_small``), which sets the parameter only when it runs on the RTL, because
+the netlist has it built in. The testbench of ``lmg_apb_bridge`` drives ``pclk`` and ``clk`` at
+unrelated periods (24 ns and 10 ns). The run is zero-delay without SDF, so it checks function
+and reset but not timing. The testbenches and their results are described in the test plan
+(section Gate-level simulation).
 
 The cell models are read unmodified from
 ``$(FLOW_HOME)/platforms/asap7/verilog/stdcell`` (the RVT files of the TT corner, whose
@@ -638,14 +640,19 @@ Unit (make target)              Cells   Macros Area (um2) Setup WC   TNS WC     
 ``lmg_red_stage``               244,333 0      31,461     -19.9      -73.6      747.3
 ``lmg_rx_order`` (half-flit)    634,222 44     192,332    -605.1     -43,494.5  462.8
 ``lmg_rx_order``                852,518 88     249,182    56.0       0          517.9
-``lmg_rx_unpack``               16,010  0      2,556      244.1      0          880.0
+``lmg_rx_unpack``               15,940  0      2,562      297.4      0          900.4
+``lmg_regs``                    21,668  0      2,935      749.3      0          793.9
+``lmg_apb_bridge``              565     0      85         1,254.3    0          1,361.2
+``lmg_red_ctx`` (16 contexts)   245,256 40     142,563    173.3      0          841.3
 ``lmg_sec_aes_pipe``            140,753 0      15,108     330.8      0          915.2
 ``lmg_sec_ghash``               310,237 0      38,989     878.6      0          1,184.0
 =============================== ======= ====== ========== ========== ========== ==========
 
-The decoder and checker were run with ``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"``
-and ``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"``. The hierarchical ``lmg_replay`` row
-keeps ``lmg_replay_nak_queue`` as a module, as ``make synth`` does in the tile.
+The decoder and checker were run with ``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"`` and
+``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"``, and ``lmg_red_ctx`` with
+``FLOW_VARIANT=small VERILOG_TOP_PARAMS="Cfg lmg_pkg::LmgCfgSmall"``. The hierarchical
+``lmg_replay`` row keeps ``lmg_replay_nak_queue`` as a module, as ``make synth`` does in the
+tile.
 
 =============================== ===============================================================
 Unit                            Worst setup path at WC
@@ -664,8 +671,12 @@ Unit                            Worst setup path at WC
 ``lmg_rx_order`` (half-flit)    Input ``plain_valid`` through 47 cells to ``u_unpack.out_done``
 ``lmg_rx_order``                Input ``rx_flit`` through 33 cells to the NAK frontier
                                 ``u_reorder.frontier_q``
-``lmg_rx_unpack``               Input ``in_body`` (the VC of slot 4) through 24 cells to
-                                ``out_done``
+``lmg_rx_unpack``               Input ``in_body`` (the VC of slot 10) to ``room_q``
+``lmg_regs``                    Input ``core_addr`` through the window decode to output
+                                ``red_reg_req.valid``
+``lmg_apb_bridge``              Input ``core_done`` to ``core_rdata_hold``
+``lmg_red_ctx`` (16 contexts)   Input ``engine_mode`` to ``discard_count`` of the assembly of
+                                port 1
 ``lmg_sec_aes_pipe``            Input ``in_slot`` through the key select, whitening, the
                                 first round and the S-boxes of the second round (23 cells)
 ``lmg_sec_ghash``               ``g_mul[4].u_mul.partial_q`` through the slice alignment, the
@@ -673,9 +684,10 @@ Unit                            Worst setup path at WC
                                 (9 cells)
 =============================== ===============================================================
 
-Every worst path above except that of ``lmg_sec_ghash`` starts at a port and so carries the
-30 % input delay (625 ps). In the tile these paths start at a register. The worst path of
-``lmg_sec_ghash`` ends at a port and carries the 30 % output delay instead.
+Every worst path above except that of ``lmg_sec_ghash`` starts at a port and so carries the 30
+% input delay (625 ps). That of ``lmg_regs`` also ends at a port and carries the 30 % output
+delay as well. In the tile these paths start at a register. The worst path of ``lmg_sec_ghash``
+ends at a port and carries the 30 % output delay instead.
 
 ``lmg_red_lane`` is one 32-bit lane of the reduction ALU (an FP32 adder, two BF16 adders and
 the integer lane, all five stages deep). ``lmg_red_stage`` holds 32 lanes and the result
@@ -797,9 +809,9 @@ after the nearest start or end below it on its VC, the length limit is checked a
 left in the open message, and the number of closed messages follows from the starts and the open
 state before and after the flit. Places, counts, drops and the message boundary are counted
 from the registered framing in the next cycle, where the receive buffers use them, so the
-receive latency is unchanged. The unpacker run alone (``make synth-lmg_rx_unpack``) meets setup
-at WC by 244.1 ps, and its worst path ends at ``out_done``. It took 2 minutes and peaked at
-0.4 GB.
+receive latency is unchanged. The unpacker run alone (``make synth-lmg_rx_unpack``) then met
+setup at WC by 244.1 ps, with its worst path at ``out_done``, in 2 minutes at a 0.4 GB peak.
+On the current RTL it meets by 297.4 ps (the row above).
 
 With it, ``lmg_rx_order`` met setup at WC by 0.4 ps. That run took 50 minutes and peaked at
 4.5 GB. After the reorder unit began to present held flits back to back under the in-order
@@ -825,8 +837,8 @@ form at elaboration, which gives the 979.5 ps above.
 Layout results
 ~~~~~~~~~~~~~~
 
-``make pnr`` lays out the units of ``PNR_UNITS`` one at a time, each flat. Every unit but one
-has the parameters it has in the tile, with ``lmg_red_out`` at 256 contexts.
+``make pnr`` lays out the units of ``PNR_UNITS`` one at a time, each flat and with the
+parameters it has in the tile, with ``lmg_red_out`` at 256 contexts.
 
 ======================================= ====================================================
 Unit                                    Target
@@ -841,26 +853,15 @@ Unit                                    Target
 ``lmg_rx_unpack``                       ``make pnr-lmg_rx_unpack``
 ``lmg_regs`` (register block)           ``make pnr-lmg_regs``
 ``lmg_apb_bridge`` (register block)     ``make pnr-lmg_apb_bridge``
-``lmg_red_ctx`` at 16 contexts          ``make pnr-lmg_red_ctx_small``
 ======================================= ====================================================
 
-The ``lmg_crc`` checker, the ``lmg_fec`` decoder and ``lmg_red_ctx`` at 16 contexts are the
-leaves ``lmg_crc/check``, ``lmg_fec/decode`` and ``lmg_red_ctx/small`` of ``PNR_UNITS``. Their
-targets run the flow with the leaf's variant and top parameters, as ``make synth`` does
-(``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"``, ``FLOW_VARIANT=decode
-VERILOG_TOP_PARAMS="Decode 1"`` and ``FLOW_VARIANT=small VERILOG_TOP_PARAMS="Cfg
-lmg_pkg::LmgCfgSmall"``). ``LmgCfgSmall`` is a configuration of ``lmg_pkg`` that differs from
-the default build only in its 16 contexts, and no shipped build uses it. At 256 contexts the
-context table alone is too large to lay out (see below), so the unit is laid out at the
-reduced size, which keeps every part of its logic. The unit holds the 40
-``fakeram7_256x256`` macros of the staging RAMs, whose size does not depend on the contexts,
-and ``syn/config.mk`` gives it the same 10 um macro halo as ``lmg_replay``.
-
-The register block of the tile is ``lmg_apb_bridge`` and ``lmg_regs``. Each is laid out as a
-unit of its own, the bridge with both clocks. ``lmg_red_regs`` is the register window of the
-reduction engine and is laid out as part of ``lmg_red_ctx``. The flow places the core at 35 %
-utilization. The runs below used four threads (``NUM_CORES=4``), except ``lmg_red_out``,
-which used three.
+The ``lmg_crc`` checker and the ``lmg_fec`` decoder are the leaves ``lmg_crc/check`` and
+``lmg_fec/decode`` of ``PNR_UNITS``. Their targets run the flow with the leaf's variant and top
+parameters, as ``make synth`` does (``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"`` and
+``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"``). The register block of the tile is
+``lmg_apb_bridge`` and ``lmg_regs``. Each is laid out as a unit of its own, the bridge with
+both clocks. The flow places the core at 35 % utilization. The runs below used four threads
+(``NUM_CORES=4``), except ``lmg_red_out``, which used three.
 
 ``lmg_red_out`` has 5,452 pins, which do not fit on the edge of the die at 35 % utilization
 (PPL-0024). At two tracks per pin on M4 and M5 (48 nm pitch) they need about 525 um of edge,
@@ -877,9 +878,8 @@ gives its 2,562 um2 of cells. ``syn/config.mk`` therefore gives it a 150 um squa
 2 um core margin, about 12 % utilization, which leaves the same margin over the pin edge as the
 die of ``lmg_red_out``. Its 1,792 data registers take their inputs straight from the ports, as
 the end points of ``lmg_red_out`` that missed hold do, so the same 50 % limit of hold buffers
-is set for it. That limit has not been tested on this unit. The other new units fit their pins
-at 35 % utilization: ``lmg_regs`` has 1,230 pins, ``lmg_apb_bridge`` 184 and ``lmg_red_ctx``
-at 16 contexts 8,281, whose die is set by the area of its macros.
+is set for it. That limit has not been tested on this unit. ``lmg_regs`` (1,230 pins) and
+``lmg_apb_bridge`` (184 pins) fit their pins at 35 % utilization.
 
 A layout passes when every signal net is routed, the router leaves no DRC violation, and setup
 and hold slack are at least 0 at WC and BC after clock tree synthesis and routing, at
@@ -925,8 +925,6 @@ Unit (make target)                                Stopped in           Reason
                                                                        runs above
 ``lmg_regs`` (``make pnr-lmg_regs``)              Not started          The same
 ``lmg_apb_bridge`` (``make pnr-lmg_apb_bridge``)  Not started          The same
-``lmg_red_ctx`` at 16 contexts                    Not started          The same (``make
-                                                                       pnr-lmg_red_ctx_small``)
 ================================================= ==================== ==================================
 
 The following units are not laid out:
@@ -940,8 +938,23 @@ Unit                                    Reason
 ``lmg_sec``                             About 3.1 million cells and 14 macros after
                                         synthesis
 ``lmg_red_ctx`` at 256 contexts         Its table alone holds about 471,000 cells
-``lmg_red_regs`` alone                  Laid out inside ``lmg_red_ctx`` at 16 contexts
+``lmg_red_ctx`` at 16 contexts          245,256 cells, 26,210 flip-flops and 40 macros after
+                                        synthesis
+Parts of ``lmg_red_ctx``                ``lmg_red_regs``, ``lmg_red_ctx_table`` and
+                                        ``lmg_red_gate`` are not in ``PNR_UNITS``
 ======================================= ===================================================
+
+``LmgCfgSmall`` is a configuration of ``lmg_pkg`` that differs from the default build only in
+its 16 contexts, and no shipped build uses it. ``lmg_red_ctx`` at that size was synthesized
+(``make synth-lmg_red_ctx FLOW_VARIANT=small VERILOG_TOP_PARAMS="Cfg lmg_pkg::LmgCfgSmall"``,
+see Results) and is still about six times the 40,000 cells that the flow lays out in
+reasonable time. Most of it does not depend on the contexts. Of its 26,210 flip-flops, 8,736
+are in the message assembly of the four ports, 4,300 in the staging RAM write buffers, 4,216
+in the rank gate (mostly the 4,096 operand bits of the issue), 4,096 in the staged blocks, and
+only 2,768 in the context table and 1,605 in ``lmg_red_regs``. Its 40 ``fakeram7_256x256``
+macros of the staging RAMs do not depend on the contexts either. The unit is therefore left
+out of ``PNR_UNITS``. It stays in ``GATESIM_UNITS`` as the leaf ``lmg_red_ctx/small``, so
+``make gatesim`` simulates its netlist (``make gatesim-lmg_red_ctx_small``).
 
 Not run
 ~~~~~~~
@@ -977,5 +990,5 @@ The following runs were not made or did not finish:
   minutes seeding the arrivals of those ports, most of it comparing tags, and was stopped. In
   the tile the tables are registers, so the gate is timed inside ``lmg_red_ctx``, whose report
   lists it as a unit.
-- ``make gatesim`` covers the units of ``PNR_UNITS`` only. The tile has not been simulated at
-  gate level, and ``lmg_red_ctx`` only at 16 contexts.
+- ``make gatesim`` covers the units of ``GATESIM_UNITS`` only. The tile has not been simulated
+  at gate level, and ``lmg_red_ctx`` only at 16 contexts.

@@ -960,9 +960,10 @@ harness asserts every step at once.
 Gate-level simulation
 ---------------------
 
-``make gatesim`` runs one testbench per unit of ``PNR_UNITS`` on the netlist that the flow
-synthesized, in Icarus Verilog and outside CI (see the synthesis document, section Gate-level
-simulation, for the netlist and the cell models). Each testbench is plain SystemVerilog on the
+``make gatesim`` runs one testbench per unit of ``GATESIM_UNITS`` (every unit of
+``PNR_UNITS`` and ``lmg_red_ctx`` at 16 contexts) on the netlist that the flow synthesized,
+in Icarus Verilog and outside CI (see the synthesis document, section Gate-level simulation,
+for the netlist and the cell models). Each testbench is plain SystemVerilog on the
 flat port vectors of the netlist, so the same file also runs on the RTL. Nothing is
 initialized, so every register starts at X. The testbench holds ``rst_n`` low from time 0 for
 four cycles with known inputs and checks the control outputs listed below in every cycle from
@@ -1103,7 +1104,9 @@ A run fails on an X or Z on a checked output in any cycle, on any mismatch, when
 it aims at did not arise, on a missing netlist, cell model, macro model, testbench or vector
 file, on any compile message other than the specify paths of the cell models, on the
 testbench's cycle limit (2,000 cycles for the CRC and FEC testbenches and 3,000 for
-``lmg_replay``, while the others run a fixed number of cycles) and when it runs past ``GATESIM_TIMEOUT`` seconds (120). Logs are in ``build/gate/UNIT/``.
+``lmg_replay``, a limit on each wait for an answer or an issue of 40 to 200 cycles for
+``lmg_regs``, ``lmg_apb_bridge`` and ``lmg_red_ctx``, while the others run a fixed number of
+cycles) and when it runs past ``GATESIM_TIMEOUT`` seconds (120). Logs are in ``build/gate/UNIT/``.
 
 Icarus 13 cannot read the RTL. It stops at the named assignment pattern of the configuration
 constants in ``lmg_pkg``, and it does not support the concurrent assertions that the modules
@@ -1123,7 +1126,15 @@ Unit (testbench)           ``make gatesim``                 ``make gatesim-rtl``
 ``lmg_replay``             PASS                             PASS
 ``lmg_red_out``            PASS                             PASS
 ``lmg_red_lane``           PASS                             PASS
+``lmg_rx_unpack``          PASS                             PASS
+``lmg_regs``               PASS                             PASS
+``lmg_apb_bridge``         PASS                             PASS
+``lmg_red_ctx/small``      PASS                             PASS
 ========================== ================================ ======================================
+
+The last four rows come from ``make gatesim-UNIT`` of each unit and from ``make gatesim-rtl
+GATESIM_UNITS="lmg_rx_unpack lmg_regs lmg_apb_bridge lmg_red_ctx/small"``. The netlist of
+``lmg_red_ctx`` at 16 contexts holds 245,256 cells, and its run took 51 s at a 2.7 GB peak.
 
 A gate-level failure that is listed in ``dv/known_failing.txt`` (as ``gate_UNIT``) still runs
 and prints its verdict, and ``dv/gate/run.sh`` then reports it as known and does not stop

@@ -96,7 +96,7 @@ package lmg_pkg;
     RxBufferGranules: 2048
   };
 
-  // Reduction engine at 16 contexts, for the layout of lmg_red_ctx only
+  // Reduction engine at 16 contexts, for gate-level runs of lmg_red_ctx only
   localparam lmg_cfg_t LmgCfgSmall = '{
     EnableReduction: 1'b1,
     EnableSec: 1'b0,

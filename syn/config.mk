@@ -66,7 +66,7 @@ export LMG_HOLD_BUFFER_PERCENT = 50
 endif
 
 # Room between the RAM macros for the power grid rails
-ifneq ($(filter lmg_replay lmg_red_ctx,$(DESIGN_NAME)),)
+ifeq ($(DESIGN_NAME),lmg_replay)
 export MACRO_PLACE_HALO = 10 10
 endif
 
