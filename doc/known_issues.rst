@@ -145,9 +145,10 @@ Weaknesses found by reasoning or probes
 ---------------------------------------
 
 * The lane lock of ``lmg_phy_adapt`` now judges training word flags per index after lane
-  alignment. Its figures after synthesis and layout, its gate-level runs (``make gatesim`` and
-  ``make gatesim-top``) and the tile figure of ``make synth`` were measured on the RTL before
-  that change and have not been measured since.
+  alignment. Its figures after synthesis and layout, the gate-level run of ``make gatesim-top``
+  and the tile figure of ``make synth`` were measured on the RTL before that change and have
+  not been measured since. ``make gatesim`` was run again on commit ``aedc5ba`` of main, which
+  has the change, and every unit passes.
 
 * The receive stream banks of the security unit rely on a RAM output that holds its word
   until the next read of the same macro, even across writes to it. The simulation models of

@@ -443,6 +443,30 @@ the ``*>`` path of their specify block. They also behave unlike the macro that t
 assumes: a write ORs the data into the old word, and the output goes to X while ``ce_in`` is
 low. The models in ``syn/models/`` hold their output as described under RAM mapping.
 
+The last run of ``make gatesim`` was made on commit ``aedc5ba`` of main, which has the aligned
+flag check of the lane lock and the in-order parameter of ``lmg_rx_order``. It started from an
+empty ``build/``, so it synthesized every unit, and every unit passed. Run as ``make -j2 gatesim
+NUM_CORES=2`` beside a layout, a whole-tile synthesis and other jobs, it took 443 s, and no
+process went above 0.64 GB. The table gives the synthesis time from the log of each unit's
+synthesis and the time and peak of a second ``make gatesim-UNIT`` on the finished netlist, which
+only compiles and simulates. The clock edges are counted up to the end of the run, with a 10 ns
+clock.
+
+=========================== =================== ========= ======= ======== ======== ======
+Unit (``make gatesim-X``)   Cells               Synthesis Clock   Compile  Peak     Result
+                                                          edges   and run
+=========================== =================== ========= ======= ======== ======== ======
+``lmg_lsm``                 1,292               6 s       612     1.3 s    176 MB   PASS
+``lmg_phy_adapt``           61,397              116 s     404     20.5 s   643 MB   PASS
+``lmg_crc``                 31,164              125 s     61      9.6 s    353 MB   PASS
+``lmg_crc_check``           40,376              183 s     58      11.3 s   450 MB   PASS
+``lmg_fec``                 10,501              27 s      48      3.1 s    176 MB   PASS
+``lmg_fec_decode``          45,844              99 s      49      8.6 s    499 MB   PASS
+``lmg_replay``              13,964 and 8 macros 81 s      352     8.0 s    201 MB   PASS
+``lmg_red_out``             17,251              50 s      68      4.5 s    209 MB   PASS
+``lmg_red_lane``            7,424               24 s      64      2.4 s    176 MB   PASS
+=========================== =================== ========= ======= ======== ======== ======
+
 The whole tile is not simulated at gate level, because it is too large for Icarus. Its joined
 netlist will hold at least 5.3 million cells (see Bottom-up run of the tile), and the top-level
 test runs two tiles. For the 31,164 cells of ``lmg_crc`` (``make gatesim-lmg_crc``) the
