@@ -130,7 +130,7 @@ Features not built yet
   ``make gatesim-top`` runs ``smoke`` and ``burst12`` with the netlists
   of seven small units in port 0 of tile A (see the synthesis document, section Gate-level
   simulation), and both pass. No other top-level test has run with netlists, and the other
-  units have not been simulated at gate level. Its build peaked at 10.6 GB, so it needs at
+  units have not been simulated at gate level. Its build peaked at 10.7 GB, so it needs at
   least 12 GB free.
 * Verilator 5.052 mis-simulates the flip-flop models of the platform with asynchronous set
   and reset (``DFFASRHQNx1``), which take the new value of the flip-flop before them on the
@@ -145,10 +145,10 @@ Weaknesses found by reasoning or probes
 ---------------------------------------
 
 * The lane lock of ``lmg_phy_adapt`` now judges training word flags per index after lane
-  alignment. Its figures after synthesis and layout, the gate-level run of ``make gatesim-top``
-  and the tile figure of ``make synth`` were measured on the RTL before that change and have
-  not been measured since. ``make gatesim`` was run again on commit ``aedc5ba`` of main, which
-  has the change, and every unit passes.
+  alignment. Its figures after synthesis and layout and the tile figure of ``make synth`` were
+  measured on the RTL before that change and have not been measured since. ``make gatesim``
+  and ``make gatesim-top`` were run again on commit ``aedc5ba`` of main, which has the change,
+  and both pass.
 
 * The receive stream banks of the security unit rely on a RAM output that holds its word
   until the next read of the same macro, even across writes to it. The simulation models of

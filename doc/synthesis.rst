@@ -488,10 +488,10 @@ netlists on one side of the link and the RTL on the other.
 Unit                            Netlist             Instance         Cells
 =============================== =================== ================ ==========================
 ``lmg_lsm``                     ``base``            ``u_lsm``        1,292
-``lmg_phy_adapt``               ``base``            ``u_phy_adapt``  60,792
+``lmg_phy_adapt``               ``base``            ``u_phy_adapt``  61,397
 ``lmg_crc``, ``Check`` 0        ``base``            ``u_crc_gen``    31,164
 ``lmg_crc``, ``Check`` 1        ``check``           ``u_crc_chk``    40,376
-``lmg_fec``, ``Decode`` 0       ``base``            ``u_fec_enc``    10,559
+``lmg_fec``, ``Decode`` 0       ``base``            ``u_fec_enc``    10,501
 ``lmg_fec``, ``Decode`` 1       ``decode``          ``u_fec_dec``    45,844
 ``lmg_replay``                  ``base``            ``u_replay``     13,964 and 8 macros
 =============================== =================== ================ ==========================
@@ -541,22 +541,28 @@ no leaf is synthesized again::
 
    make gatesim-top GATETOP_NETLISTS=/path/to/build/syn/leaves TOP_JOBS=4
 
-The table gives the last run, with the leaf netlists of the bottom-up run of the tile on the
-current RTL, beside a whole-tile synthesis and other jobs on an eight-core machine with 24 GB.
-The peak is the sum of the resident memory of every process of the build, sampled every 5 s.
-It was reached in the first Verilator pass, which elaborates the whole testbench before the
-hierarchical block and the C++ compile start. The logs of both tests match those of the RTL
-testbench with the same seed line for line, with the same cycle on every line.
+The table gives the last run, on commit ``aedc5ba`` of main, which has the aligned flag check
+of the lane lock. It used the netlists that ``make gatesim`` had synthesized in the same work
+tree, so no leaf was synthesized again, and the cell counts above are those of these netlists.
+It ran beside a layout, a whole-tile synthesis, another top-level testbench build and other
+jobs on an eight-core machine with 24 GB, at a load average near 20, and the build took 28.5
+min where the earlier run took 16.9 min. The peak is the sum of the resident memory of every
+process of the build, sampled every 5 s, and the largest single process reached 3.4 GB. The
+peak was reached in the first Verilator pass, which elaborates the whole testbench before the
+hierarchical block and the C++ compile start. The logs of both tests match the RTL logs of the
+same tests and seed in the last ``make ci`` run (commit ``aec62ac``, whose RTL and testbench
+are those of ``aedc5ba``) line for line, with the same cycle on every line. Only the file name
+of the testbench and the wall-clock and memory lines of Verilator differ.
 
 =============================================== ========= =========== ========================
 Step                                            Time      Peak memory Result
 =============================================== ========= =========== ========================
-``make gatesim-top-build TOP_JOBS=4``           16.9 min  10.6 GB     Built, no width
+``make gatesim-top-build TOP_JOBS=4``           28.5 min  10.7 GB     Built, no width
                                                                       difference on a
                                                                       netlist port
-``smoke``                                       8 s       0.24 GB     Pass, 32 messages
+``smoke``                                       6 s       0.24 GB     Pass, 32 messages
                                                                       delivered
-``burst12``                                     14 s      0.24 GB     Pass, 12 flits
+``burst12``                                     13 s      0.24 GB     Pass, 12 flits
                                                                       destroyed, 12 NAKs,
                                                                       one go-back-N pass
 =============================================== ========= =========== ========================
