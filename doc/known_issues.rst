@@ -132,7 +132,7 @@ Features not built yet
   ``make gatesim-top`` runs ``smoke`` and ``burst12`` with the netlists
   of seven small units in port 0 of tile A (see the synthesis document, section Gate-level
   simulation), and both pass. No other top-level test has run with netlists, and the other
-  units have not been simulated at gate level. Its build peaked at 10.6 GB, so it needs at
+  units have not been simulated at gate level. Its build peaked at 10.7 GB, so it needs at
   least 12 GB free.
 * Verilator 5.052 mis-simulates the flip-flop models of the platform with asynchronous set
   and reset (``DFFASRHQNx1``), which take the new value of the flip-flop before them on the
@@ -147,9 +147,14 @@ Weaknesses found by reasoning or probes
 ---------------------------------------
 
 * The lane lock of ``lmg_phy_adapt`` now judges training word flags per index after lane
-  alignment. Its figures after synthesis and layout, its gate-level runs (``make gatesim`` and
-  ``make gatesim-top``) and the tile figure of ``make synth`` were measured on the RTL before
-  that change and have not been measured since.
+  alignment. Its figures after synthesis and layout and the tile figure of ``make synth`` were
+  measured on the RTL before that change and have not been measured since. ``make gatesim``
+  and ``make gatesim-top`` were run again on commit ``aedc5ba`` of main, which has the change,
+  and both pass.
+* The gate-level testbench of ``lmg_red_lane`` (``make gatesim-lmg_red_lane``) stops as soon as
+  it has driven its last beat. Because a sum leaves the lane 5 cycles after its beat, the last
+  five of the 64 beats are never compared, and the run reports 59 beats checked. The testbench
+  also does not fail when fewer beats than expected were compared.
 
 * The receive stream banks of the security unit rely on a RAM output that holds its word
   until the next read of the same macro, even across writes to it. The simulation models of

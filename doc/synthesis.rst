@@ -451,6 +451,30 @@ the ``*>`` path of their specify block. They also behave unlike the macro that t
 assumes: a write ORs the data into the old word, and the output goes to X while ``ce_in`` is
 low. The models in ``syn/models/`` hold their output as described under RAM mapping.
 
+The last run of ``make gatesim`` was made on commit ``aedc5ba`` of main, which has the aligned
+flag check of the lane lock and the in-order parameter of ``lmg_rx_order``. It started from an
+empty ``build/``, so it synthesized every unit, and every unit passed. Run as ``make -j2 gatesim
+NUM_CORES=2`` beside a layout, a whole-tile synthesis and other jobs, it took 443 s, and no
+process went above 0.64 GB. The table gives the synthesis time from the log of each unit's
+synthesis and the time and peak of a second ``make gatesim-UNIT`` on the finished netlist, which
+only compiles and simulates. The clock edges are counted up to the end of the run, with a 10 ns
+clock.
+
+=========================== =================== ========= ======= ======== ======== ======
+Unit (``make gatesim-X``)   Cells               Synthesis Clock   Compile  Peak     Result
+                                                          edges   and run
+=========================== =================== ========= ======= ======== ======== ======
+``lmg_lsm``                 1,292               6 s       612     1.3 s    176 MB   PASS
+``lmg_phy_adapt``           61,397              116 s     404     20.5 s   643 MB   PASS
+``lmg_crc``                 31,164              125 s     61      9.6 s    353 MB   PASS
+``lmg_crc_check``           40,376              183 s     58      11.3 s   450 MB   PASS
+``lmg_fec``                 10,501              27 s      48      3.1 s    176 MB   PASS
+``lmg_fec_decode``          45,844              99 s      49      8.6 s    499 MB   PASS
+``lmg_replay``              13,964 and 8 macros 81 s      352     8.0 s    201 MB   PASS
+``lmg_red_out``             17,251              50 s      68      4.5 s    209 MB   PASS
+``lmg_red_lane``            7,424               24 s      64      2.4 s    176 MB   PASS
+=========================== =================== ========= ======= ======== ======== ======
+
 The whole tile is not simulated at gate level, because it is too large for Icarus. Its joined
 netlist will hold at least 5.3 million cells (see Bottom-up run of the tile), and the top-level
 test runs two tiles. For the 31,164 cells of ``lmg_crc`` (``make gatesim-lmg_crc``) the
@@ -472,10 +496,10 @@ netlists on one side of the link and the RTL on the other.
 Unit                            Netlist             Instance         Cells
 =============================== =================== ================ ==========================
 ``lmg_lsm``                     ``base``            ``u_lsm``        1,292
-``lmg_phy_adapt``               ``base``            ``u_phy_adapt``  60,792
+``lmg_phy_adapt``               ``base``            ``u_phy_adapt``  61,397
 ``lmg_crc``, ``Check`` 0        ``base``            ``u_crc_gen``    31,164
 ``lmg_crc``, ``Check`` 1        ``check``           ``u_crc_chk``    40,376
-``lmg_fec``, ``Decode`` 0       ``base``            ``u_fec_enc``    10,559
+``lmg_fec``, ``Decode`` 0       ``base``            ``u_fec_enc``    10,501
 ``lmg_fec``, ``Decode`` 1       ``decode``          ``u_fec_dec``    45,844
 ``lmg_replay``                  ``base``            ``u_replay``     13,964 and 8 macros
 =============================== =================== ================ ==========================
@@ -525,22 +549,28 @@ no leaf is synthesized again::
 
    make gatesim-top GATETOP_NETLISTS=/path/to/build/syn/leaves TOP_JOBS=4
 
-The table gives the last run, with the leaf netlists of the bottom-up run of the tile on the
-current RTL, beside a whole-tile synthesis and other jobs on an eight-core machine with 24 GB.
-The peak is the sum of the resident memory of every process of the build, sampled every 5 s.
-It was reached in the first Verilator pass, which elaborates the whole testbench before the
-hierarchical block and the C++ compile start. The logs of both tests match those of the RTL
-testbench with the same seed line for line, with the same cycle on every line.
+The table gives the last run, on commit ``aedc5ba`` of main, which has the aligned flag check
+of the lane lock. It used the netlists that ``make gatesim`` had synthesized in the same work
+tree, so no leaf was synthesized again, and the cell counts above are those of these netlists.
+It ran beside a layout, a whole-tile synthesis, another top-level testbench build and other
+jobs on an eight-core machine with 24 GB, at a load average near 20, and the build took 28.5
+min where the earlier run took 16.9 min. The peak is the sum of the resident memory of every
+process of the build, sampled every 5 s, and the largest single process reached 3.4 GB. The
+peak was reached in the first Verilator pass, which elaborates the whole testbench before the
+hierarchical block and the C++ compile start. The logs of both tests match the RTL logs of the
+same tests and seed in the last ``make ci`` run (commit ``aec62ac``, whose RTL and testbench
+are those of ``aedc5ba``) line for line, with the same cycle on every line. Only the file name
+of the testbench and the wall-clock and memory lines of Verilator differ.
 
 =============================================== ========= =========== ========================
 Step                                            Time      Peak memory Result
 =============================================== ========= =========== ========================
-``make gatesim-top-build TOP_JOBS=4``           16.9 min  10.6 GB     Built, no width
+``make gatesim-top-build TOP_JOBS=4``           28.5 min  10.7 GB     Built, no width
                                                                       difference on a
                                                                       netlist port
-``smoke``                                       8 s       0.24 GB     Pass, 32 messages
+``smoke``                                       6 s       0.24 GB     Pass, 32 messages
                                                                       delivered
-``burst12``                                     14 s      0.24 GB     Pass, 12 flits
+``burst12``                                     13 s      0.24 GB     Pass, 12 flits
                                                                       destroyed, 12 NAKs,
                                                                       one go-back-N pass
 =============================================== ========= =========== ========================
