@@ -151,11 +151,6 @@ Weaknesses found by reasoning or probes
   measured on the RTL before that change and have not been measured since. ``make gatesim``
   and ``make gatesim-top`` were run again on commit ``aedc5ba`` of main, which has the change,
   and both pass.
-* The gate-level testbench of ``lmg_red_lane`` (``make gatesim-lmg_red_lane``) stops as soon as
-  it has driven its last beat. Because a sum leaves the lane 5 cycles after its beat, the last
-  five of the 64 beats are never compared, and the run reports 59 beats checked. The testbench
-  also does not fail when fewer beats than expected were compared.
-
 * The receive stream banks of the security unit rely on a RAM output that holds its word
   until the next read of the same macro, even across writes to it. The simulation models of
   the wrapper keep this, but a RAM that passes write data through to its output would break

@@ -1036,7 +1036,8 @@ Unit (testbench)              Outputs checked        Directed test
                                                      lane has no reset, so every output is checked
                                                      from the fifth edge on. Each sum must be exact
                                                      5 cycles later, and the injected beat alone must
-                                                     raise ``word_check`` and ``fp32_check``.
+                                                     raise ``word_check`` and ``fp32_check``. All 64
+                                                     beats must be compared.
 ``lmg_rx_unpack``             ``out_keep``,          Five flits framed by hand: a 3-granule message
 (``tb_gate_rx_unpack``)       ``out_pos``,           on VC 0 beside an 11-granule start on VC 1, the
                               ``out_last``,          end of that message and a 1-granule message on

@@ -67,7 +67,7 @@ module tb_gate_red_lane;
   // The lane has no reset, so every output must be known once the first known beat has
   // passed all stages. Results are compared for the beat sampled Depth edges earlier.
   always @(negedge clk) begin
-    if (cycle >= Depth && cycle < NumBeats) begin
+    if (cycle >= Depth && cycle < NumBeats + Depth) begin
       beat = cycle - Depth;
       check_known(0, "fp32_check", $isunknown(fp32_check), cycle);
       check_known(1, "fp32_round", $isunknown(fp32_round), cycle);
@@ -114,8 +114,16 @@ module tb_gate_red_lane;
       #1;
     end
 
+    // Let the last beats leave the pipeline
+    inject_word = 1'b0;
+    repeat (Depth) begin
+      @(posedge clk);
+      #1;
+    end
+
     // Check that every beat was compared and the injected error arose
     if (injected != 1) fail("injected residue error not seen");
+    if (checked != NumBeats) fail($sformatf("%0d of %0d beats compared", checked, NumBeats));
     $display("%s: %0d beats checked", TestName, checked);
     report_known();
     if (errors == 0 && unknown_total == 0) begin
