@@ -40,6 +40,7 @@ module lmg_deskew
   logic                                               any_valid;
   logic                                               any_train;
   logic                                               all_train_ok;
+  logic                                               after_train;
   logic                                               start;
   logic                                               half_now;
   logic                                               second_now;
@@ -109,9 +110,11 @@ module lmg_deskew
   assign any_train = |(lane_valid & lane_train);
   assign all_train_ok = any_valid && ((lane_valid & lane_ok) == lane_valid);
 
-  // The first aligned word after confirmed TS2 that carries no pattern is half 0. Once in flit
-  // mode a cycle of good training words on every valid lane is dropped like a bubble.
-  assign start = armed && !flit_mode && any_valid && !any_train;
+  // The first aligned word after confirmed TS2 that carries no pattern is half 0. It must follow
+  // a training word directly, bubbles aside, because a lock confirmed after the peer's last TS2
+  // would otherwise take a flit in mid-stream as half 0. Once in flit mode a cycle of good
+  // training words on every valid lane is dropped like a bubble.
+  assign start = armed && !flit_mode && any_valid && !any_train && after_train;
   assign half_now = start || (flit_mode && any_valid && !all_train_ok);
   assign second_now = start ? 1'b0 : second;
   assign deliver_now = deliver && (delivering || !second_now);
@@ -119,14 +122,19 @@ module lmg_deskew
   // Track flit phase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flit_mode  <= 1'b0;
-      second     <= 1'b0;
-      delivering <= 1'b0;
+      flit_mode   <= 1'b0;
+      second      <= 1'b0;
+      delivering  <= 1'b0;
+      after_train <= 1'b0;
     end else if (restart) begin
-      flit_mode  <= 1'b0;
-      second     <= 1'b0;
-      delivering <= 1'b0;
+      flit_mode   <= 1'b0;
+      second      <= 1'b0;
+      delivering  <= 1'b0;
+      after_train <= 1'b0;
     end else begin
+      if (any_valid) begin
+        after_train <= any_train;
+      end
       if (start) begin
         flit_mode <= 1'b1;
       end

@@ -51,6 +51,7 @@ module lmg_lsm
   logic                fresh_next;
   logic                restart;
   logic                restart_next;
+  logic                parity;
   logic                training_failed;
   logic                training_failed_next;
   logic                peer_engine_mode;
@@ -89,9 +90,10 @@ module lmg_lsm
 
   assign flit_state = (state == LinkResync) || (state == LinkActive);
 
-  // Peer has confirmed TS2 and acknowledged our fresh-init flag as sent
+  // Peer has confirmed TS2 and acknowledged our fresh-init flag and our latest restart
   assign peer_ready = phy_status.locked && (phy_status.ts.phase == Ts2) &&
-                      (phy_status.ts.reinit_ack == fresh);
+                      (phy_status.ts.reinit_ack == fresh) &&
+                      (phy_status.ts.restart_ack == parity);
   assign peer_restarted = phy_status.locked && (phy_status.ts.phase == Ts1);
 
   // Collect retrain triggers
@@ -222,6 +224,7 @@ module lmg_lsm
       exit_count       <= '0;
       fresh            <= 1'b1;
       restart          <= 1'b1;
+      parity           <= 1'b0;
       training_failed  <= 1'b0;
       peer_engine_mode <= 1'b0;
       peer_sec         <= 1'b0;
@@ -235,6 +238,10 @@ module lmg_lsm
       exit_count      <= exit_count_next;
       fresh           <= fresh_next;
       restart         <= restart_next;
+      // Flip the restart parity on every entry to training
+      if (restart_next && (state_next != LinkReset)) begin
+        parity <= !parity;
+      end
       training_failed <= training_failed_next;
       rewind          <= rewind_next;
       reinit          <= reinit_next;
@@ -334,16 +341,18 @@ module lmg_lsm
 
   // Lane adapter control
   always_comb begin
-    phy_ctl                = '0;
-    phy_ctl.tx_enable      = state != LinkReset;
-    phy_ctl.tx_flits       = flit_state;
-    phy_ctl.rx_restart     = restart;
-    phy_ctl.rx_deliver     = flit_state;
-    phy_ctl.ts.phase       = ts_phase;
-    phy_ctl.ts.fresh_init  = fresh;
-    phy_ctl.ts.reinit_ack  = phy_status.locked && phy_status.ts.fresh_init;
-    phy_ctl.ts.sec         = local_sec;
-    phy_ctl.ts.engine_mode = ctrl.engine_mode;
+    phy_ctl                   = '0;
+    phy_ctl.tx_enable         = state != LinkReset;
+    phy_ctl.tx_flits          = flit_state;
+    phy_ctl.rx_restart        = restart;
+    phy_ctl.rx_deliver        = flit_state;
+    phy_ctl.ts.phase          = ts_phase;
+    phy_ctl.ts.fresh_init     = fresh;
+    phy_ctl.ts.reinit_ack     = phy_status.locked && phy_status.ts.fresh_init;
+    phy_ctl.ts.sec            = local_sec;
+    phy_ctl.ts.engine_mode    = ctrl.engine_mode;
+    phy_ctl.ts.restart_parity = parity;
+    phy_ctl.ts.restart_ack    = phy_status.ts.restart_parity;
   end
 
   // Status fields owned here
@@ -393,6 +402,15 @@ module lmg_lsm
 
   assert property (@(posedge clk) disable iff (!rst_n) timeout_event |=> !timeout_event)
   else $error("training time-out longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state != LinkResync) && (state_next == LinkResync) |->
+                   phy_status.ts.restart_ack == parity)
+  else $error("training left on TS2 that predates the latest restart");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   restart_next && (state_next != LinkReset) |=> parity != $past(parity))
+  else $error("restart parity kept across a restart");
 `endif
 
 endmodule

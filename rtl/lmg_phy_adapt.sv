@@ -121,7 +121,10 @@ module lmg_phy_adapt
   );
 
   assign phy_status.reversed = align_reversed;
-  assign armed = phy_status.locked && (phy_status.ts.phase == Ts2);
+  // Take the flit phase only from TS2 that the peer sent after it saw our latest restart. Older
+  // TS2 can still be in the channel, and flits may follow it at any point of our confirmation.
+  assign armed = phy_status.locked && (phy_status.ts.phase == Ts2) &&
+                 (phy_status.ts.restart_ack == phy_ctl.ts.restart_parity);
 
   lmg_deskew u_deskew (
       .clk           (clk),
@@ -154,6 +157,10 @@ module lmg_phy_adapt
       tx_half.second
   ))
   else $error("transmit halves not back to back");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !phy_ctl.rx_restart && !rx_flit_mode |=> !rx_flit_mode || $past(armed))
+  else $error("flit phase taken from TS2 that predates the latest restart");
 `endif
 
 endmodule

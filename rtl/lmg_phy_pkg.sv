@@ -29,8 +29,10 @@ package lmg_phy_pkg;
     Ts2 = 1'b1
   } lmg_ts_phase_e;
 
-  // Training word flags, byte 18 bits 4:0
+  // Training word flags, byte 18 bits 6:0
   typedef struct packed {
+    logic          restart_ack;
+    logic          restart_parity;
     logic          engine_mode;
     logic          sec;
     logic          reinit_ack;
@@ -41,7 +43,7 @@ package lmg_phy_pkg;
   typedef struct packed {
     logic [TrainCrcBits-1:0]   crc;
     logic [71:0]               reserved;
-    logic [2:0]                flags_reserved;
+    logic                      flags_reserved;
     lmg_ts_info_t              info;
     logic [TrainIndexBits-1:0] index;
     logic [5:0]                lane_reserved;

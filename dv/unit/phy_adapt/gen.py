@@ -7,7 +7,7 @@ from pathlib import Path
 
 PATTERN = 0xD3A5_6C1E_2B97_F048
 LANES = 4
-FLAG_VALUES = 32
+FLAG_VALUES = 128
 INDEX_VALUES = 256
 
 

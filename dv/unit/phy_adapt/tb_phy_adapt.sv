@@ -9,7 +9,7 @@ module tb_phy_adapt;
   localparam int unsigned Ts2Words = 32;
   localparam int unsigned MaxCycles = 400000;
   localparam int unsigned HistoryDepth = 16;
-  localparam int unsigned CrcEntries = 4 * 32 * 256;
+  localparam int unsigned CrcEntries = 4 * 128 * 256;
   localparam logic [63:0] SpecPattern = 64'hD3A5_6C1E_2B97_F048;
   localparam logic [31:0] FlitMagic = 32'h4C4D_4700;
   localparam int unsigned FreshBit = 18 * 8 + 1;
@@ -131,6 +131,8 @@ module tb_phy_adapt;
   lmg_ts_phase_e      step_phase      [     Sides];
   int unsigned        ts_words        [     Sides] [           2];
   int unsigned        ack_words       [     Sides];
+  bit                 sent_parity     [     Sides];
+  int unsigned        stale_ts2       [     Sides];
   bit                 have_index      [     Sides];
   lmg_link_e          prev_state      [     Sides];
   logic        [ 7:0] last_index      [     Sides];
@@ -185,13 +187,13 @@ module tb_phy_adapt;
 
   // Expected training word, built from the specified layout and the zlib CRC
   function automatic logic [LaneBits-1:0] expected_word(
-      input int unsigned lane, input logic [7:0] index, input logic [4:0] flags);
+      input int unsigned lane, input logic [7:0] index, input logic [6:0] flags);
     logic [LaneBits-1:0] word;
     word = '0;
     word[127:0] = {SpecPattern, SpecPattern};
     word[135:128] = 8'(lane);
     word[143:136] = index;
-    word[151:144] = {3'b000, flags};
+    word[151:144] = {1'b0, flags};
     word[255:224] = crc_table[{2'(lane), flags, index}];
     return word;
   endfunction
@@ -207,7 +209,7 @@ module tb_phy_adapt;
       default: ;
     endcase
     if ((kind == CorruptFreshCrc) || (kind == CorruptEngineCrc)) begin
-      out[255:224] = crc_table[{out[129:128], out[148:144], out[143:136]}];
+      out[255:224] = crc_table[{out[129:128], out[150:144], out[143:136]}];
     end
     return out;
   endfunction
@@ -281,9 +283,9 @@ module tb_phy_adapt;
         fail($sformatf("side %0d sends while disabled", s));
       end else if (tx_lane_valid[s] != '0 && lane_is_pattern(tx_lane_data[s][0])) begin
         logic [7:0] index;
-        logic [4:0] flags;
+        logic [6:0] flags;
         index = tx_lane_data[s][0][143:136];
-        flags = tx_lane_data[s][0][148:144];
+        flags = tx_lane_data[s][0][150:144];
         if (tx_lane_valid[s] != '1) begin
           fail($sformatf("side %0d training word not on every lane", s));
         end
@@ -313,6 +315,7 @@ module tb_phy_adapt;
                ));
         end
         ts_words[s][flags[0]]++;
+        sent_parity[s] = flags[5];
         if (flags[2]) begin
           ack_words[s]++;
         end
@@ -483,6 +486,11 @@ module tb_phy_adapt;
             end
           end
         endcase
+        // Count cycles locked on TS2 that acknowledges an older restart than the one sent
+        if (phy_status[s].locked && phy_status[s].ts.phase == Ts2 && phy_ctl[s].ts.phase == Ts2 &&
+            phy_status[s].ts.restart_ack != sent_parity[s]) begin
+          stale_ts2[s]++;
+        end
         if (phy_status[s].locked && options_settled) begin
           if (phy_status[s].ts.engine_mode != ctrl[peer].engine_mode ||
               phy_status[s].ts.sec != local_sec[peer]) begin
@@ -726,6 +734,7 @@ module tb_phy_adapt;
     int unsigned counts[Sides][3];
     int unsigned waited;
     int unsigned configs;
+    int unsigned stale_before;
 
     rst_n = '0;
     local_sec = 2'b01;
@@ -742,6 +751,8 @@ module tb_phy_adapt;
       suppress_ctl[s] = 1'b0;
       cut[s] = 1'b0;
       timeout_count[s] = 0;
+      stale_ts2[s] = 0;
+      sent_parity[s] = 1'b0;
       step_cycle[s] = 0;
       step_state[s] = LinkReset;
       step_phase[s] = Ts1;
@@ -1010,11 +1021,13 @@ module tb_phy_adapt;
     wait_active(2000, "order repaired");
     if (status[1].training_failed) fail("training failure not cleared");
 
-    // Peer restarts with new flags right after this side leaves training, over a long channel
+    // Peer restarts with new flags right after this side leaves training, over a long channel.
+    // With +restart_expect_stale the run must also confirm TS2 that predates a restart.
     snapshot(counts);
     set_channel(0, 0, 3, 5, 8, 1'b0);
     set_channel(1, 8, 0, 6, 2, 1'b0);
     reset_all();
+    stale_before = stale_ts2[0] + stale_ts2[1];
     if (!$value$plusargs("restart_delay0=%d", restart_delay[0])) restart_delay[0] = 29;
     if (!$value$plusargs("restart_delay1=%d", restart_delay[1])) restart_delay[1] = 38;
     for (int unsigned d = 0; d < Sides; d++) begin
@@ -1041,6 +1054,11 @@ module tb_phy_adapt;
       fail("late restart: link kept retraining");
     end
     ctrl[1].engine_mode = 1'b0;
+    $display("tb_phy_adapt: late restart, delays %0d and %0d, gap %0d, %0d cycles locked on stale TS2",
+             restart_delay[0], restart_delay[1], restart_gap, stale_ts2[0] + stale_ts2[1] - stale_before);
+    if ($test$plusargs("restart_expect_stale") && stale_ts2[0] + stale_ts2[1] == stale_before) begin
+      fail("late restart: no TS2 older than a restart was confirmed");
+    end
     $display("tb_phy_adapt: peer restart after training exit relearned the peer flags");
 
     // Skew of nine fails training and is reported
