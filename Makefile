@@ -84,6 +84,19 @@ top-bin-%: $(BUILD)/venv/.done
 top_test_line = top_$(1)_$(2) $(BUILD)/top_$(1)/Vtb_top +test=$(2) +seed=1 $(RUN_SEED) \
   $(subst $(TOP_BUILD),$(BUILD)/top_$(1),$(TOP_ARGS_$(2))) $(TOP_ARGS_$(1)_$(2))
 
+# Extra runs of a unit test, each a name and its plusargs. The lane adapter runs its peer
+# restart case again on channels where the restarted side confirms TS2 that predates the restart.
+UNIT_RUNS_phy_adapt := restart_29_5_2 restart_10_80_2 restart_60_38_30 restart_100_80_70
+UNIT_ARGS_phy_adapt_restart_29_5_2    := +restart_delay0=29 +restart_delay1=5 +restart_gap=2
+UNIT_ARGS_phy_adapt_restart_10_80_2   := +restart_delay0=10 +restart_delay1=80 +restart_gap=2
+UNIT_ARGS_phy_adapt_restart_60_38_30  := +restart_delay0=60 +restart_delay1=38 +restart_gap=30
+UNIT_ARGS_phy_adapt_restart_100_80_70 := +restart_delay0=100 +restart_delay1=80 +restart_gap=70
+$(foreach r,$(UNIT_RUNS_phy_adapt),$(eval UNIT_ARGS_phy_adapt_$(r) += +restart_expect_stale))
+
+unit_test_line = unit_$(1) $(BUILD)/unit_$(1)/Vtb_$(1) $(RUN_SEED) +vectors=$(BUILD)/unit_$(1)/vectors
+unit_run_line = unit_$(1)_$(2) $(BUILD)/unit_$(1)/Vtb_$(1) $(RUN_SEED) \
+  +vectors=$(BUILD)/unit_$(1)/vectors $(UNIT_ARGS_$(1)_$(2))
+
 # Test list: the long tests of the default build first so that they start first, then units,
 # then the top-level tests of each build
 TEST_UNITS  ?= $(UNITS)
@@ -93,7 +106,8 @@ test-list:
 	@mkdir -p $(BUILD)
 	@: > $(TEST_LIST)
 	@$(if $(filter default,$(TEST_BUILDS)),$(foreach t,$(TOP_TESTS_LONG),echo "$(call top_test_line,default,$(t))" >> $(TEST_LIST);))
-	@$(foreach u,$(TEST_UNITS),echo "unit_$(u) $(BUILD)/unit_$(u)/Vtb_$(u) $(RUN_SEED) +vectors=$(BUILD)/unit_$(u)/vectors" >> $(TEST_LIST);)
+	@$(foreach u,$(TEST_UNITS),echo "$(call unit_test_line,$(u))" >> $(TEST_LIST);)
+	@$(foreach u,$(TEST_UNITS),$(foreach r,$(UNIT_RUNS_$(u)),echo "$(call unit_run_line,$(u),$(r))" >> $(TEST_LIST);))
 	@$(foreach c,$(TEST_BUILDS),$(foreach t,$(TOP_TESTS_$(c)),echo "$(call top_test_line,$(c),$(t))" >> $(TEST_LIST);))
 
 # Run the list on binaries already built
