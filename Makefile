@@ -97,6 +97,11 @@ unit_test_line = unit_$(1) $(BUILD)/unit_$(1)/Vtb_$(1) $(RUN_SEED) +vectors=$(BU
 unit_run_line = unit_$(1)_$(2) $(BUILD)/unit_$(1)/Vtb_$(1) $(RUN_SEED) \
   +vectors=$(BUILD)/unit_$(1)/vectors $(UNIT_ARGS_$(1)_$(2))
 
+# The lane adapter's peer restart case over a grid of channel delays and restart gaps
+.PHONY: phy-restart-sweep
+phy-restart-sweep: $(BUILD)/unit_phy_adapt/Vtb_phy_adapt
+	dv/phy_restart_sweep.sh $(BUILD) $(BUILD)/phy_restart_sweep $(JOBS)
+
 # Test list: the long tests of the default build first so that they start first, then units,
 # then the top-level tests of each build
 TEST_UNITS  ?= $(UNITS)

@@ -310,7 +310,8 @@ A training word is one 256-bit lane word. Byte i is lane bits 8i+7 to 8i.
        all four lanes of one cycle
    * - 18
      - Flags: bit 0 phase (0 TS1, 1 TS2), bit 1 fresh-init, bit 2 re-initialization acknowledge,
-       bit 3 security build, bit 4 engine mode of this port for inbound VC 2, bits 7:5 zero
+       bit 3 security build, bit 4 engine mode of this port for inbound VC 2, bit 5 restart
+       parity, bit 6 restart acknowledge, bit 7 zero
    * - 19 to 27
      - Zero
    * - 28 to 31
@@ -349,8 +350,11 @@ Receive rules
   reversed, fails training. ``STATUS`` bit 4 is then set until training next completes,
   and ``STATUS`` bits 31:16 shows the measured skews (15 for a skew that cannot be measured). The
   port keeps retrying.
-- Once a TS2 cycle has been confirmed, the first aligned cycle with a valid word and no training
-  pattern on any lane is half 0 of the first flit. After that the half index alternates on
+- Once a TS2 cycle whose restart acknowledge equals the local restart parity has been
+  confirmed, the first aligned cycle with a valid word and no training pattern on any lane is
+  half 0 of the first flit, provided that the last aligned cycle with a valid word before it
+  carried a training pattern. If flits already run when the lock is confirmed, the port takes no
+  flit phase until the peer next sends training words. After that the half index alternates on
   every valid half. A cycle with no valid word on any lane is a bubble (the receive half low) and
   keeps the phase. While flits are received, a cycle of good training words on every valid lane
   is dropped.
@@ -359,18 +363,29 @@ Receive rules
 Training handshake
 ~~~~~~~~~~~~~~~~~~
 
-1. When enabled, a port enters training (from reset) or retrain (from resync or active) in TS1
-   and clears its receive lock.
+1. When enabled, a port enters training (from reset) or retrain (from resync or active) in TS1,
+   inverts its restart parity and clears its receive lock. The parity is 0 after a core reset,
+   so it is 1 in the first training.
 2. It sends TS1 until it has confirmed the peer's training words (TS1 or TS2), then sends TS2.
-   Its acknowledge flag is the peer's confirmed fresh-init flag, and 0 until it has confirmed.
-3. The exit condition holds while the confirmed peer words are TS2 and the peer's acknowledge flag
-   equals the local fresh-init flag. After the condition has held for 32 consecutive cycles the
-   port enters resync. If the condition drops, the count restarts.
-4. A confirmed training failure sends the port back to TS1 and clears its lock.
+   Its re-initialization acknowledge flag is the peer's confirmed fresh-init flag, and 0 until
+   it has confirmed. Its restart acknowledge flag is the restart parity of the peer's last
+   confirmed words.
+3. The exit condition holds while the confirmed peer words are TS2, the peer's
+   re-initialization acknowledge equals the local fresh-init flag and the peer's restart
+   acknowledge equals the local restart parity. After the condition has held for 32 consecutive
+   cycles the port enters resync. If the condition drops, the count restarts.
+4. A confirmed training failure sends the port back to TS1, inverts its restart parity and
+   clears its lock.
 5. A training time-out (see Time-outs) does the same.
 
 Because the peer must confirm 32 identical TS2 words, and each side requires the other's
 acknowledge to match its own fresh-init flag, both sides decide on the same re-initialization.
+
+The restart acknowledge keeps a port from leaving training, or taking its flit phase, on TS2
+words that the peer sent before it had confirmed the port's words of the latest restart. On a
+long channel such words are still in flight after the restart, and they carry the parity of the
+port's previous training. TS2 from before two restarts of the port carries the current parity
+again, so the rule holds only while a port restarts at most once per round trip of the link.
 
 Resync and active
 ~~~~~~~~~~~~~~~~~

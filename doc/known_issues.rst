@@ -34,19 +34,6 @@ Missed targets and failing tests
   the repair limit, but the hook ``syn/hold_buffers.tcl`` raises it for a unit named in
   ``syn/config.mk``, as it does for ``lmg_red_out``. It has not been tried on this unit.
 
-* A port can still leave training on TS2 words that its peer sent before it learned of the
-  port's restart. The peer's TS1 burst is now confirmed after lane alignment, so the port retrains
-  once that burst arrives and then learns the peer's current flags. Whether two ends with a long
-  round trip can keep retraining each other this way was reasoned about but not run. A TS2 flag
-  that acknowledges the peer's TS1 after its restart would close this.
-* The lane adapter test's peer restart case passes at its default channel (delays 29 and 38,
-  restart gap 22 cycles). Swept over delays 0 to 100, 5 to 80 and gaps 2 to 70
-  (``+restart_delay0``, ``+restart_delay1``, ``+restart_gap``), 18 of 60 runs stop with "side 1
-  received an unknown first half", for example ``+restart_delay0=29 +restart_delay1=5
-  +restart_gap=2``. Before flags were compared after alignment the same runs stopped later on
-  the missing retrain instead. Whether the restarted side takes its flit phase from a stale TS2
-  run and a misplaced first flit, or the test's flit tracking is wrong across the retrain, has
-  not been traced.
 * The configuration that ``random_regress`` draws for a seed also depends on
   ``+verilator+seed``, so ``random_regress +seed=N`` with ``+verilator+seed+N`` is not the
   run of ``random_regress_sN`` in ``make test``, which passes ``+verilator+seed+1``. Seed 3
@@ -145,9 +132,15 @@ Weaknesses found by reasoning or probes
 ---------------------------------------
 
 * The lane lock of ``lmg_phy_adapt`` now judges training word flags per index after lane
-  alignment. Its figures after synthesis and layout, its gate-level runs (``make gatesim`` and
-  ``make gatesim-top``) and the tile figure of ``make synth`` were measured on the RTL before
-  that change and have not been measured since.
+  alignment, and training words now carry a restart parity and a restart acknowledge that
+  ``lmg_lsm`` and the deskew of ``lmg_phy_adapt`` check. The figures of both units after
+  synthesis and layout, their gate-level runs (``make gatesim`` and ``make gatesim-top``) and
+  the tile figure of ``make synth`` were measured on the RTL before these changes and have not
+  been measured since.
+* The restart parity is one bit. A port that restarts training twice within one round trip of
+  the link, which takes a training failure, a training time-out shorter than the round trip or
+  two enables in that time, can again leave training on TS2 that its peer sent before either
+  restart. No test restarts a port twice within a round trip.
 
 * The receive stream banks of the security unit rely on a RAM output that holds its word
   until the next read of the same macro, even across writes to it. The simulation models of

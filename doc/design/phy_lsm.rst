@@ -69,9 +69,12 @@ mode, the deskew taps and lane order. An illegal one pulses ``phy_status.fail``.
 valid lane leave the count unchanged, and any other cycle that is not four good training words
 with equal aligned flags clears it.
 
-Flit phase is taken once the confirmed peer phase is TS2. The first aligned cycle that carries a
-valid word and no training pattern on any lane is the first half of the first flit, and from then
-on the phase toggles on every valid aligned cycle. In flit mode an aligned cycle in which every
+Flit phase is taken once the confirmed peer words are TS2 and their restart acknowledge equals
+``phy_ctl.ts.restart_parity``. The first aligned cycle that carries a valid word and no training
+pattern on any lane is the first half of the first flit, and from then on the phase toggles on
+every valid aligned cycle. That cycle must follow a training cycle, with only bubbles between.
+A lock confirmed late on the tail of a TS2 run would otherwise start the phase on whichever flit
+word arrives next, which is a second half as often as a first. In flit mode an aligned cycle in which every
 valid lane carries a good training word is dropped like a bubble, so a peer that restarts training
 does not feed training words into the decoder. Halves reach ``rx_half`` only while
 ``phy_ctl.rx_deliver`` is high, starting at a first half.
@@ -80,7 +83,9 @@ Link state machine
 ~~~~~~~~~~~~~~~~~~
 
 ``lmg_lsm`` holds the link state (``lmg_link_e``), a TS1 or TS2 sub-state while training, the
-fresh-init flag and the retrain counters. All its outputs are decoded from registers. The state
+fresh-init flag, the restart parity and the retrain counters. The restart parity is inverted on
+every entry to TS1 except into the reset state, and the restart acknowledge sent back is the
+parity in the last confirmed peer flags. All its outputs are decoded from registers. The state
 machine waits for the lane adapter's confirmation at every step, and one 20-bit training timer
 bounds each wait. The timer is cleared on every state change, on reaching TS2 and on its own
 expiry, and counts in training, retrain and resync. Its compare with ``TRAINING`` is one 20-bit
@@ -273,7 +278,14 @@ from zlib (``gen.py``). The testbench covers every skew 0 to 8 on each lane in b
 16 random skew sets, bubbles at 2 to 5 percent of cycles, software retrain, a flipped fresh-init
 or engine-mode bit with a bad CRC and with a good CRC in seven consecutive words, the heartbeat,
 lock loss, error window and replay triggers, disable and enable, a one-sided reset, an illegal
-lane order and a skew of nine. For the training timer it silences one side: the other side
+lane order and a skew of nine. In the peer restart case one side disables and re-enables its
+link, with new flags, right after the other side leaves training over a long channel
+(``+restart_delay0``, ``+restart_delay1`` and ``+restart_gap`` set the two channel delays and
+the disabled time). The test counts the cycles in which a side is locked on TS2 whose restart
+acknowledge is not the parity it sends, and with ``+restart_expect_stale`` it fails when there
+were none. ``make test`` runs the case at four such channels besides the default one, and ``make
+phy-restart-sweep`` runs it over delays 0, 10, 29, 60 and 100, delays 5, 38 and 80 and gaps 2,
+10, 30 and 70. For the training timer it silences one side: the other side
 must time out in TS1 every period plus one cycle, the silent side's own receiver must time out
 in TS2 one period plus one cycle after reaching TS2, and, with the heartbeat off and no good
 flit, a side in resync must retrain with a time-out one period plus one cycle after entering
@@ -293,6 +305,8 @@ period is 0.
      - 53 (zero skew, 36 swept, 16 random)
    * - Training time-out in TS1, in TS2 and in resync, period 700
      - 701 cycles each
+   * - Peer restart sweep (``make phy-restart-sweep``)
+     - 60 of 60 points pass, 30 of them confirm TS2 that predates a restart
 
 The training word format and the training, resync and re-initialization rules are part of the
 interface specification (section Training and link states).
