@@ -10,10 +10,10 @@ module tb_gate_phy_adapt;
   localparam int NumLanes = 4;
   localparam int LaneBits = 256;
   localparam int HalfWidth = 1026;
-  localparam int PhyCtlWidth = 9;
-  localparam int TxEnableBit = 8;
-  localparam int PhyStatusWidth = 24;
-  localparam int LockedBit = 23;
+  localparam int PhyCtlWidth = 11;
+  localparam int TxEnableBit = 10;
+  localparam int PhyStatusWidth = 26;
+  localparam int LockedBit = 25;
 
   // Test settings
   localparam int ResetCycles = 4;
