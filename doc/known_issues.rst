@@ -73,8 +73,11 @@ Features not built yet
   synth-lmg_rx_order``), on a path from the input ``rx_flit`` into the NAK frontier of the
   reorder unit. Its in-order check is now the parameter ``Sec``, so the unpacker input select
   is elaborated and the path from ``check_enable`` that missed by 120.0 ps is gone. The run
-  elaborates ``Sec`` at 0, and the unit with ``Sec`` set (security build) has not been
-  synthesized alone. ``lmg_tx_pack`` run alone
+  elaborates ``Sec`` at 0. With ``Sec`` set, as in the security build, the unit run alone
+  misses setup at WC by 49.0 ps (TNS -77.0 ps, ``make synth-lmg_rx_order FLOW_VARIANT=sec
+  VERILOG_TOP_PARAMS="Sec 1"``) on a path from the input ``plain_body``, which carries the
+  30 % input delay, into ``out_done`` of the unpacker. In the tile ``plain_body`` comes from a
+  register of ``lmg_sec_rx``. The path has not been changed. ``lmg_tx_pack`` run alone
   meets setup at WC by 102.2 ps (``make synth-lmg_tx_pack``), on a path from ``ack_point``
   into the credit check.
   ``lmg_red_ctx`` did not finish synthesis (the second run, with the ABC area script, was

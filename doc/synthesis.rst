@@ -856,7 +856,15 @@ above). Its worst path runs from the input ``rx_flit`` through the window check 
 frontier walk (33 cells) into ``u_reorder.frontier_q``. The three next end points are bits of
 ``u_unpack.out_done`` (65.3 ps and more). The unit holds 88 macros because its reorder and
 receive buffer RAMs are banked. The run took 45 minutes with ``NUM_CORES=2`` and peaked at
-3.1 GB. The unit with ``Sec`` set, as in the security build, has not been synthesized alone.
+3.1 GB.
+
+With ``Sec`` set, as in the security build (``make synth-lmg_rx_order FLOW_VARIANT=sec
+VERILOG_TOP_PARAMS="Sec 1"``, RTL of commit ``aedc5ba``), the unit misses setup at WC by
+49.0 ps (TNS -77.0 ps, hold 74.2 ps) and meets at BC by 442.3 ps (hold 27.2 ps), with
+851,057 cells and the same 88 macros. Its worst path runs from the input ``plain_body``, which
+carries the 30 % input delay, into ``u_unpack.out_done``. In the tile that input comes from the
+register ``plain_q`` of ``lmg_sec_rx``. The run took 47 minutes and peaked at 4.5 GB. This
+is the first measurement of this variant, and the path has not been changed since.
 
 ``lmg_phy_adapt`` first measured -1,794.4 ps (TNS -91,800.1 ps). The training word check
 formed its CRC-32 with the serial loop of its definition, which synthesized to a chain of
