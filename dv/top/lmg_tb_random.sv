@@ -6,6 +6,11 @@ package lmg_tb_random;
   import lmg_pkg::*;
   import lmg_tb_pkg::*;
 
+  // Seed of the drawing process for a part drawn with part_seed
+  function automatic int unsigned process_seed(int unsigned part_seed);
+    return part_seed ^ 32'h9E37_79B9;
+  endfunction
+
   // Message length classes of one source
   typedef enum bit [1:0] {
     SizeShort,
@@ -333,13 +338,14 @@ package lmg_tb_random;
     endfunction
 
     // Draw every context, each with its own randomize call
-    function void draw_contexts(int unsigned seed);
+    function void draw_contexts(int unsigned seed, bit seed_process);
       ctx.delete();
       for (int i = 0; i < int'(contexts); i++) begin
         lmg_red_ctx_rand c;
         c = new();
         c.slots_max = slots_max;
         c.srandom(seed + 7919 * i);
+        if (seed_process) process::self().srandom(process_seed(seed + 7919 * i));
         if (c.randomize() == 0) lmg_tb_log::fail($sformatf("random configuration: context %0d did not randomize", i));
         ctx.push_back(c);
       end
@@ -393,6 +399,7 @@ package lmg_tb_random;
     lmg_traffic_cfg traffic[NumTiles][NumPorts];
     lmg_fault_cfg fault[NumTiles][NumPorts];
     lmg_red_setup_cfg red;
+    string draw_state;
 
     // Channel t * NumPorts + p carries tile t's transmit side of port p
     constraint c_top {
@@ -422,11 +429,28 @@ package lmg_tb_random;
       retrain = 1'b0;
     endfunction
 
+    // Seed the drawing process along with each part. Verilator takes the bucket of every dist
+    // constraint from the process RNG, not the object's, and that RNG starts from
+    // +verilator+seed. A given draw_state replays one unseeded process RNG from that state
+    // instead, which is how the draws made before this seeding are repeated.
+    function void seed_process(int unsigned part_seed);
+      if (draw_state == "") process::self().srandom(process_seed(part_seed));
+    endfunction
+
     // The top object first, then each part with its own seed, so that a part never shifts
     // the draw of another
     function void draw(int unsigned seed, bit engine_built);
+      process proc;
+      proc = process::self();
       engine = engine_built;
+      lmg_tb_log::info($sformatf("random configuration: process RNG state %s on entry", proc.get_randstate()));
+      if (draw_state != "") begin
+        lmg_tb_log::info($sformatf("random configuration: replaying from process RNG state %s", draw_state));
+        proc.set_randstate(draw_state);
+      end
+
       srandom(seed);
+      seed_process(seed);
       if (randomize() == 0) lmg_tb_log::fail("random configuration: top level did not randomize");
       for (int t = 0; t < NumTiles; t++) begin
         for (int p = 0; p < NumPorts; p++) begin
@@ -436,18 +460,21 @@ package lmg_tb_random;
           tc.engine_peer = reduction && t == 0;
           tc.messages_max = messages_max;
           tc.srandom(seed * 101 + 10 * t + p);
+          seed_process(seed * 101 + 10 * t + p);
           if (tc.randomize() == 0) lmg_tb_log::fail($sformatf("random configuration: traffic %0d.%0d did not randomize", t, p));
           fc = fault[t][p];
           fc.faulty = fault_mask[t*NumPorts+p];
           fc.heavy = heavy_mask[t*NumPorts+p];
           fc.srandom(seed * 211 + 10 * t + p);
+          seed_process(seed * 211 + 10 * t + p);
           if (fc.randomize() == 0) lmg_tb_log::fail($sformatf("random configuration: faults %0d.%0d did not randomize", t, p));
         end
       end
       if (reduction) begin
         red.srandom(seed * 307);
+        seed_process(seed * 307);
         if (red.randomize() == 0) lmg_tb_log::fail("random configuration: collective set-up did not randomize");
-        red.draw_contexts(seed * 401);
+        red.draw_contexts(seed * 401, draw_state == "");
       end
     endfunction
 

@@ -95,6 +95,11 @@
     // Draw and print the configuration
     random_reseed(run_seed);
     cfg = new();
+    if ($value$plusargs("random_draw_state=%s", cfg.draw_state)) begin
+      if (cfg.draw_state.len() != 33 || cfg.draw_state[0] != "R") begin
+        lmg_tb_log::fail($sformatf("random_regress: +random_draw_state=%s is not a process RNG state", cfg.draw_state));
+      end
+    end
     cfg.draw(run_seed, TbCfg.EnableReduction);
     lmg_tb_log::info($sformatf("random_regress: seed %0d, configuration drawn", run_seed));
     cfg.print("random_regress");
