@@ -33,6 +33,27 @@ Missed targets and failing tests
   has not been run again. The constraints stay as specified. The flow offers no setting for
   the repair limit, but the hook ``syn/hold_buffers.tcl`` raises it for a unit named in
   ``syn/config.mk``, as it does for ``lmg_red_out``. It has not been tried on this unit.
+* ``random_regress_s52`` fails in the default build (``random_regress +seed=52``, with any
+  ``+verilator+seed``). Source A port 3 draws over-long (5%) and cut (1%) messages. Message 511
+  on VC 1 was drawn 39 granules long and cut after its fourth beat, so the ``s_axis`` of A port 3
+  took exactly 32 granules without TLAST and then the start beat of the next message. The
+  testbench expects B port 3 to deliver the 32 granules with the error bit, because a start beat
+  ended a message that was still open (interface specification, section Messages and
+  AXI4-Stream). B delivered the 32 granules without the error bit at cycle 3,270, as it does for
+  a message that was ended at its 32nd granule as over-long, and the run stopped with
+  ``delivered 32 granules, expected msg 511 (tile 0 port 3 vc 1, 39 granules, cut): length 32
+  expected 32``. The run repeated exactly with ``+verilator+seed+7``. The specification does not
+  say in so many words whether a message that holds 32 granules and no TLAST is still open, so
+  whether the tile or the testbench's reading is to change has not been decided.
+* ``random_regress_s81`` fails in the default build (``random_regress +seed=81``). The run
+  armed two residue errors through ``INJECT``, the first before any beat issued and the
+  second at the mid-run events (1,041 cycles after the traffic started), when the arm bit had
+  cleared and results were still outstanding. Every message and all 536 results arrived and
+  matched the model, and the arm bit was clear at the end, so both armed beats had issued. ``RESIDUES`` read 1 where the test
+  expects 2 (``2 residue errors consumed, RESIDUES 1``), so one armed beat issued without a
+  counted residue error, although the specification says that the armed beat sees one. Whether
+  that beat was dropped by a rewind of the engine before its check, or the error was not
+  counted, has not been traced. The run repeated exactly with ``+verilator+seed+5``.
 
 * A port can still leave training on TS2 words that its peer sent before it learned of the
   port's restart. The peer's TS1 burst is now confirmed after lane alignment, so the port retrains
@@ -47,10 +68,6 @@ Missed targets and failing tests
   the missing retrain instead. Whether the restarted side takes its flit phase from a stale TS2
   run and a misplaced first flit, or the test's flit tracking is wrong across the retrain, has
   not been traced.
-* The configuration that ``random_regress`` draws for a seed also depends on
-  ``+verilator+seed``, so ``random_regress +seed=N`` with ``+verilator+seed+N`` is not the
-  run of ``random_regress_sN`` in ``make test``, which passes ``+verilator+seed+1``. Seed 3
-  drew other channel delays and stream knobs in the two forms.
 
 Features not built yet
 ----------------------
