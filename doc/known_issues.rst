@@ -161,6 +161,18 @@ Features not built yet
 Weaknesses found by reasoning or probes
 ---------------------------------------
 
+* ``red_residue`` fails at seed 12 in the default build (``Vtb_top +test=red_residue +seed=12
+  +verilator+rand+reset+2 +verilator+seed+12``). It arms ``INJECT`` six times, 300 cycles apart
+  while 8 contexts of 24 chunks run, with stage ``i`` modulo 3 and a lane drawn from the seed.
+  All 768 results arrived and matched the model, but ``RESIDUES`` read 0 (``0 residue errors
+  counted for 6 injections``), and the test requires at least one. At seeds 7 to 11 it counted
+  2 and at seed 1 (``make test``) 3. The test does not read whether each arm was taken by an
+  issued beat before the next was written, so it cannot tell an arm that was overwritten from
+  an armed beat without a counted error, which the specification rules out. It checks only for
+  a count above zero, so it passes while arms go uncounted. The run repeated exactly with ``+verilator+seed+3``. It is not in the test list,
+  which runs the directed tests at seed 1 only, and the cause has not been traced. The failure
+  of ``random_regress_s81`` (one of two issued arms counted) may share it.
+
 * The lane lock of ``lmg_phy_adapt`` now judges training word flags per index after lane
   alignment. Its figures after synthesis and layout, its gate-level runs (``make gatesim`` and
   ``make gatesim-top``) and the tile figure of ``make synth`` were measured on the RTL before

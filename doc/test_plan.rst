@@ -519,9 +519,9 @@ Constrained-random regression
 The test ``random_regress`` draws a whole configuration with ``randomize()``, prints it, and
 runs it under the scoreboard and the reduction model. ``make test`` runs it in the default build
 as ``random_regress_s1`` to ``random_regress_s8``, where ``random_regress_sN`` runs seed ``N``
-whatever ``+seed`` says. ``random_regress`` alone takes its seed from ``+seed``, so you can try
-a new seed with ``make top-run-random_regress TOP_SEED=N`` and keep it as a new list entry once it
-is worth keeping. The seed also reseeds every source, sink, channel and accelerator, so a run
+whatever ``+seed`` says, and at the probe seeds 52 and 81, which are known failures.
+``random_regress`` alone takes its seed from ``+seed``, so you can try a new seed with ``make
+top-run-random_regress TOP_SEED=N`` and keep it as a new list entry once it is worth keeping. The seed also reseeds every source, sink, channel and accelerator, so a run
 is repeated exactly from its seed.
 
 The classes are in ``dv/top/lmg_tb_random.sv`` (package ``lmg_tb_random``). Each part is
@@ -532,6 +532,13 @@ at a time. The per-message stream still comes from the sources' own generator. A
 configuration class that is constructed and not randomized holds the fixed set-up of the
 directed tests (delay 16, no skew, no faults, 100% TVALID and TREADY, weights 0x1111), and no
 directed test uses these classes.
+
+Verilator 5.052 takes the bucket of every ``dist`` constraint from the RNG of the process that
+calls ``randomize()``, not from the object's own RNG, and that process RNG starts from
+``+verilator+seed``. The draw therefore seeds the process as well before each part, from that
+part's seed, so the configuration depends on ``+seed`` only. With ``+random_draw_state=STATE``
+the draw skips the process seeding and runs from that RNG state instead, as the draw did before
+the seeding was added. The log gives the state of the process RNG on entry to the draw.
 
 The solver behind ``randomize()`` is z3, so the configuration drawn for a seed can change with
 the z3 version. The log of each run gives the configuration it drew.
@@ -595,15 +602,28 @@ before it clears the faults. With that change seeds 9 to 48 were run again, and 
 and 46 passed. Seeds 38, 44 and 46 failed in bring-up, before any traffic, because A port 0 did
 not report the peer in engine mode. B restarted training just after A left training on B's older
 TS2 words, and A never confirmed B's skewed TS1 burst. Since training flags are compared after
-lane alignment the three pass. ``make test`` runs them as ``random_regress_s38``,
-``random_regress_s44`` and ``random_regress_s46``, each with its own ``+verilator+seed``, which
-the list gives after the common one, so that it takes effect.
+lane alignment the three pass.
 
-The configuration drawn for a seed also depends on ``+verilator+seed``. Run as
-``random_regress +seed=3 +verilator+seed+3``, seed 3 drew other channel delays and stream
-knobs than ``random_regress_s3`` in ``make test``, which passes ``+verilator+seed+1``, although
-the message counts and weights were the same. The seeds above are therefore new configurations
-and not the CI ones, and a run is repeated only with both plusargs.
+These runs were drawn before the drawing process was seeded, so their configurations also
+depended on ``+verilator+seed``, and the same seeds now draw other configurations. ``make
+test`` keeps the three as ``random_regress_s38``, ``random_regress_s44`` and
+``random_regress_s46`` with the configurations that found the fault. The list gives each the
+RNG state on entry to its old draw (``+random_draw_state``), read with a copy of the earlier
+testbench that printed it, and its own ``+verilator+seed`` after the common one, so that the
+initial values of the registers without reset are also those of the failing run. Run so, each
+of the three gave the log of its last CI run line for line.
+
+With the seeded draw, ``random_regress`` was run outside CI at seeds 49 to 100 (52 runs),
+and ``burst12``, ``burst40``, ``replay_random``, ``acknak_loss``, ``fec_bitflip``,
+``nak_latency``, ``retrain_mid_replay``, ``reset_core_mid_message``, ``red_error_seeds``,
+``red_residue``, ``red_bad_checksum`` and ``red_many_contexts`` at seeds 7 to 12 (72 runs),
+four at a time with a limit of 600 seconds each, in the same form as above. Of the regression
+seeds, 50 passed and 52 and 81 failed, and of the error tests 71 passed and ``red_residue``
+failed at seed 12. Each failure repeated exactly with another ``+verilator+seed``, and the
+three are listed in the known issues. Seeds 52 and 81 run in ``make test`` as known failures.
+Run at seed 3 with ``+verilator+seed+1`` and ``+verilator+seed+3``, and as
+``random_regress_s3``, ``random_regress`` gave the same log line for line, apart from the
+printed state of the process RNG.
 
 Security build
 ~~~~~~~~~~~~~~

@@ -51,11 +51,16 @@ TOP_TESTS_LONG := gbn_1e3
 # Constrained-random regression, one test per seed (random_regress_sN runs seed N). Seeds 52
 # and 81 are known failures.
 TOP_TESTS_RANDOM := $(addprefix random_regress_s,1 2 3 4 5 6 7 8 52 81)
-# Seeds whose bring-up has a peer restart next to a training exit. Their configuration also
-# depends on the simulator seed, so each runs with its own.
+# Seeds whose bring-up has a peer restart next to a training exit. They were drawn before the
+# drawing process was seeded, so each replays its old draw from the process RNG state that the
+# draw started from, and runs with its own simulator seed for the same initial register values.
 TOP_RANDOM_OWN_SEEDS := 38 44 46
+TOP_RANDOM_DRAW_STATE_38 := Rnlfpdokpnoepgdnbbipmecmcncmbjhfe
+TOP_RANDOM_DRAW_STATE_44 := Rhepkoflljkmhjolhidplkgoohbckmbkc
+TOP_RANDOM_DRAW_STATE_46 := Rjljfindadhpakgnhipmgbaiacafodcfh
 TOP_TESTS_RANDOM_OWN_SEED := $(addprefix random_regress_s,$(TOP_RANDOM_OWN_SEEDS))
-$(foreach s,$(TOP_RANDOM_OWN_SEEDS),$(eval TOP_ARGS_default_random_regress_s$(s) := +verilator+seed+$(s)))
+$(foreach s,$(TOP_RANDOM_OWN_SEEDS),$(eval TOP_ARGS_default_random_regress_s$(s) := +verilator+seed+$(s) \
+  +random_draw_state=$(TOP_RANDOM_DRAW_STATE_$(s))))
 TOP_TESTS_default := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) $(TOP_TESTS_RANDOM) $(TOP_TESTS_RANDOM_OWN_SEED)
 TOP_TESTS_link := $(TOP_TESTS_LINK) gbn_1e3
 TOP_TESTS_sec := $(TOP_TESTS_LINK) $(TOP_TESTS_RED) gbn_1e3 sec_reset_rekey sec_key_rotation \
