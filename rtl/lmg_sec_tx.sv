@@ -105,10 +105,13 @@ module lmg_sec_tx
     .out_ready (ks_ready)
   );
 
-  // Queue finished keystream; streams of an older epoch are dropped
+  // Queue finished keystream; streams of an older epoch are dropped. The ready leaves out the
+  // flush, because the re-initialization input would otherwise reach the enable of every
+  // pipeline stage. A stream of the current epoch then waits one cycle at a full queue during
+  // a flush and is dropped after it.
   assign fifo_full  = fifo_valid_q[FifoDepth-1];
   assign ks_current = ks_req.epoch == epoch_q && !flush;
-  assign ks_ready   = !ks_current || !fifo_full;
+  assign ks_ready   = ks_req.epoch != epoch_q || !fifo_full;
   assign push       = ks_valid && ks_current && !fifo_full;
   assign head       = fifo_q[0];
   assign head_hit   = fifo_valid_q[0] && head.req.ext == next_ext_q && head.req.slot == tx_slot;
