@@ -144,7 +144,10 @@ re-initialization and counts every data flit taken, so the sequence wrap is coun
 keystream generator runs up to ten flits ahead of it under the selected slot and parks finished
 streams in a two-entry queue. When that queue is full the whole AES array stalls, which keeps
 the look-ahead storage at two streams. A slot switch, a transmit key load or a
-re-initialization throws the look-ahead away and starts it again.
+re-initialization throws the look-ahead away and starts it again. The ready that the queue
+gives the generator leaves out this flush, because the re-initialization input would otherwise
+reach the enable of every pipeline stage late in the cycle. A stream of the flushed epoch that
+meets a full queue therefore waits one cycle and is dropped then.
 
 A flit is taken when its keystream is at the head of the queue and the first hash stage is
 free. In that cycle the 13 data slots are XORed with the keystream and the first GHASH pass
