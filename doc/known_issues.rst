@@ -93,18 +93,14 @@ Features not built yet
   ``lmg_red_ctx`` did not finish synthesis (the second run, with the ABC area script, was
   stopped after 44 minutes in ABC mapping), and the timing of ``lmg_red_gate`` run alone did
   not finish, so their timing is not known.
-* ``lmg_sec`` misses setup at WC by 247.7 ps (TNS -35,541.9 ps, ``make
-  synth-models-lmg_sec``, bottom-up with its AES pipelines and GHASH blocks as leaves and
-  timed with leaf models). It meets at BC by 585.1 ps. Every failing end point is an input
-  (``in_block``, ``in_slot`` or ``enable``) of the eight pipelines of the receive key stream,
-  and every failing path starts at the input ``stage_valid`` or ``link``. A presented flit
-  decides in the same cycle whether the receive stage flushes its key stream and which key
-  slot it requests, and the key stream forms the counter blocks and slots of its pipelines
-  from that request without a register between, ahead of the whitening, the first round and
-  the S-boxes of the second round. The key stream now registers its lane assignment, so
-  these paths end at a register, but the unit has not been synthesized since, so the figure
-  stands until it is. The flat run of the unit (``make synth-lmg_sec``) has still
-  not finished, and the flat join (``make synth-bottom-up-lmg_sec``) has not been run.
+* ``lmg_sec`` has been timed only bottom-up with leaf models (``make synth-models-lmg_sec``),
+  where it meets setup at WC by 95.6 ps (TNS 0) and at BC by 577.8 ps, on the RTL of commit
+  ``aedc5ba``. The worst path runs from the re-initialization bit of the input ``link`` to
+  ``enable`` of the eight transmit AES pipelines, through a buffer tree that synthesis builds
+  without placement, so its margin after layout is not known. Before the key stream registered
+  its lane assignment, the unit missed at WC by 247.7 ps on paths from ``stage_valid`` and
+  ``link`` into the receive pipelines. The flat run of the unit (``make synth-lmg_sec``) has
+  still not finished, and the flat join (``make synth-bottom-up-lmg_sec``) has not been run.
 * ``make pnr`` lays out single units only (see the synthesis document, section Layout
   results). ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_sec`` and ``lmg_red_ctx`` at 256
   contexts are too large to lay out on this machine. ``lmg_rx_unpack``, the register block

@@ -717,65 +717,63 @@ lists the leaf instances of each half as units.
 =============================== ========= ========= ========== ====== ========== ======================================
 Part of ``lmg_sec``             Instances Cells     Area (um2) Macros Setup WC   Worst path at WC
 =============================== ========= ========= ========== ====== ========== ======================================
-Transmit AES pipelines          8         1,126,024 120,862.4  0      30.8       Input ``link`` (re-initialization) to
+Transmit AES pipelines          8         1,126,024 120,862.4  0      95.6       Input ``link`` (re-initialization) to
                                                                                  ``enable`` of a pipeline
-Receive AES pipelines           8         1,126,024 120,862.4  0      -247.7     Input ``stage_valid`` to ``in_slot``
-                                                                                 of a pipeline
-Transmit GHASH                  1         310,237   38,989.2   0      423.9      Input ``link`` to ``powers``
-Receive GHASH                   1         310,237   38,989.2   0      619.8      Input ``rx_half`` to ``powers``
-Glue                            1         261,670   58,479.1   14     310.6      Input ``stage_valid`` to output
+Receive AES pipelines           8         1,126,024 120,862.4  0      561.8      Lane assignment register
+                                                                                 ``meta_q`` to ``in_slot`` of a pipeline
+Transmit GHASH                  1         310,237   38,989.2   0      312.3      Input ``tx_out_ready`` to ``powers``
+Receive GHASH                   1         310,237   38,989.2   0      553.9      Input ``rx_half`` to ``powers``
+Glue                            1         260,438   58,410.2   14     295.5      Input ``stage_valid`` to output
                                                                                  ``stage_ready``
-Whole unit                                3,134,192 378,182.3  14     -247.7
+Whole unit                                3,132,960 378,113.4  14     95.6
 =============================== ========= ========= ========== ====== ========== ======================================
 
 =========== ============= ============ ============= ============
 Corner      Setup WNS     Setup TNS    Hold WNS      Hold TNS
 =========== ============= ============ ============= ============
-WC          -247.7 ps     -35,541.9 ps 71.7 ps       0
-BC          585.1 ps      0            20.8 ps       0
+WC          95.6 ps       0            71.9 ps       0
+BC          577.8 ps      0            20.8 ps       0
 =========== ============= ============ ============= ============
 
-Both leaves meet inside at both corners (``lmg_sec_aes_pipe`` 1,223.1 ps at WC and 1,673.8 ps
-at BC, ``lmg_sec_ghash`` 1,531.0 ps and 1,821.3 ps), so every failing path crosses a leaf
-boundary. The first pass gave -253.4 ps (TNS -36,023.5 ps). Both leaves have inputs that
-switch more slowly in the unit than in their own runs, so both got a second model, and the
-second pass then counted no slow input. The BC hold figure is before clock tree synthesis and
-hold repair, and is given for information only.
+These figures are of the RTL at commit ``aedc5ba``. Both leaves meet inside at both corners
+(``lmg_sec_aes_pipe`` 1,223.1 ps at WC and 1,673.8 ps at BC, ``lmg_sec_ghash`` 1,531.0 ps and
+1,821.3 ps), so the worst paths cross a leaf boundary. The first pass gave 112.6 ps at WC. Both
+leaves have inputs that switch more slowly in the unit than in their own runs, so both got a
+second model, and the second pass then counted no slow input. The BC hold figure is before
+clock tree synthesis and hold repair, and is given for information only.
 
-The unit misses setup at WC by 247.7 ps. The 272 failing end points are all inputs of the
-eight receive pipelines (``in_block``, ``in_slot`` and ``enable``), and every failing path
-starts at an input port, ``stage_valid`` or ``link``, with the 30 % input delay (625 ps). A
-flit presented on ``stage_valid`` decides in the same cycle whether the receive stage flushes
-its key stream and which key slot it asks for next, and the key stream turns that request into
-the counter blocks and slots of its pipelines without a register between. Inside a pipeline,
-``in_slot`` and ``in_block`` pass the whitening, the first round and the S-boxes of the second
-round before they reach a register (see ``lmg_sec_aes_pipe`` above), so the model requires them
-1,117.5 ps before the clock edge. The glue part of the worst path is 12 cells and 587 ps. The
-worst path that starts at a register meets by 197.8 ps, from ``u_rx.gen_ext_q`` through the
-slot prediction to ``in_slot`` (a query of the same netlists with the same models, outside
-make). In the tile, ``stage_valid`` comes from the reorder unit of ``lmg_rx_order`` and the
-re-initialization bit from the link state. The key stream has since registered its lane
-assignment ahead of the pipelines (see the security design note), so these paths now end at a
-register. The unit has not been synthesized again, so the figure above is that of the earlier
-RTL.
+The unit meets setup at both corners. The worst path at WC runs from the re-initialization bit
+of the input ``link`` through the flush of the transmit stage and the ready of its keystream
+queue to ``enable`` of the eight transmit pipelines. It carries the 30 % input delay (625 ps)
+and then 10 cells and 459 ps of glue, half of it the buffer tree of the enable, and the model
+requires ``enable`` 903 ps before the clock edge. An earlier RTL missed at WC by 247.7 ps (TNS
+-35,541.9 ps, BC 585.1 ps, same target), on 272 paths from the inputs ``stage_valid`` and
+``link`` through the flush and slot request of the receive stage into ``in_slot``,
+``in_block`` and ``enable`` of the receive pipelines. The key stream now registers its lane
+assignment ahead of the pipelines (see the security design note), so the counter blocks and
+slots come from registers, and the receive pipelines have 561.8 ps left.
 
-``make synth-models-lmg_sec`` took 61 minutes at two threads on a machine shared with the tile
-synthesis, with a peak of 2.5 GB in the elaboration of the glue.
+``make synth-models-lmg_sec`` took 45 minutes (2,691 s) at two threads on a shared machine,
+with a peak of 2.5 GB (2,518,164 KB) in the elaboration of the glue. The leaves were
+synthesized again, and their netlists came out identical to those of the earlier run, so their
+first timing models were kept.
 
 =============================================== ============== ===========
 Step                                            Elapsed        Peak memory
 =============================================== ============== ===========
-Leaf ``lmg_sec_aes_pipe`` (synthesis)           9.0 min        0.59 GB
-Leaf ``lmg_sec_ghash`` (synthesis)              12.4 min       1.17 GB
-Glue, elaboration and binding of the leaves     40 s           2.52 GB
-Glue, synthesis                                 8.3 min        1.16 GB
-Leaf models, ``lmg_sec_aes_pipe``               156 s (WC),    0.88 GB
-                                                204 s (BC)
-Leaf models, ``lmg_sec_ghash``                  267 s (WC),    1.18 GB
-                                                297 s (BC)
-Models timing, either pass                      67 s to 69 s   1.73 GB
-Second leaf models, both leaves                 13 min         1.07 GB
+Leaf ``lmg_sec_aes_pipe`` (synthesis)           17.5 min       0.63 GB
+Leaf ``lmg_sec_ghash`` (synthesis)              20.7 min       1.15 GB
+Glue, elaboration and binding of the leaves     42 s           2.52 GB
+Glue, synthesis                                 9.3 min        1.13 GB
+Models timing, first and second pass            61 s and 64 s  1.73 GB
+Second leaf models, ``lmg_sec_aes_pipe``        407 s (WC),    0.80 GB
+                                                303 s (BC)
+Second leaf models, ``lmg_sec_ghash``           325 s (WC),    1.07 GB
+                                                340 s (BC)
 =============================================== ============== ===========
+
+The leaf syntheses ran beside each other, as did the two second models. The first leaf models,
+which this run kept, took 156 s to 297 s per corner and peaked at 1.18 GB when they were made.
 
 ``lmg_rx_order`` first missed at WC by 605.1 ps with an unpacker that took half a flit per
 cycle (the half-flit row). The five worst end points were bits of ``u_unpack.out_done``, all
