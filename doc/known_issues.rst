@@ -94,13 +94,15 @@ Features not built yet
   stopped after 44 minutes in ABC mapping), and the timing of ``lmg_red_gate`` run alone did
   not finish, so their timing is not known.
 * ``lmg_sec`` has been timed only bottom-up with leaf models (``make synth-models-lmg_sec``),
-  where it meets setup at WC by 95.6 ps (TNS 0) and at BC by 577.8 ps, on the RTL of commit
-  ``aedc5ba``. The worst path runs from the re-initialization bit of the input ``link`` to
-  ``enable`` of the eight transmit AES pipelines, through a buffer tree that synthesis builds
-  without placement, so its margin after layout is not known. Before the key stream registered
-  its lane assignment, the unit missed at WC by 247.7 ps on paths from ``stage_valid`` and
-  ``link`` into the receive pipelines. The flat run of the unit (``make synth-lmg_sec``) has
-  still not finished, and the flat join (``make synth-bottom-up-lmg_sec``) has not been run.
+  where it meets setup at WC by 307.5 ps (TNS 0) and at BC by 583.3 ps, on the RTL of commit
+  ``03deab3``. The worst path runs from the input ``stage_valid`` through the slot select of
+  the stream store to the output ``stage_ready``, so in the tile its margin depends on the
+  reorder unit on both sides. Synthesis builds the buffer trees of the pipeline enables
+  without placement, so the margin after layout is not known. Before the key stream
+  registered its lane assignment, the unit missed at WC by 247.7 ps on paths from
+  ``stage_valid`` and ``link`` into the receive pipelines. The flat run of the unit (``make
+  synth-lmg_sec``) has still not finished, and the flat join (``make
+  synth-bottom-up-lmg_sec``) has not been run.
 * ``make pnr`` lays out single units only (see the synthesis document, section Layout
   results). ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_sec`` and ``lmg_red_ctx`` at 256
   contexts are too large to lay out on this machine. ``lmg_rx_unpack``, the register block

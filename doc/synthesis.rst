@@ -717,63 +717,73 @@ lists the leaf instances of each half as units.
 =============================== ========= ========= ========== ====== ========== ======================================
 Part of ``lmg_sec``             Instances Cells     Area (um2) Macros Setup WC   Worst path at WC
 =============================== ========= ========= ========== ====== ========== ======================================
-Transmit AES pipelines          8         1,126,024 120,862.4  0      95.6       Input ``link`` (re-initialization) to
-                                                                                 ``enable`` of a pipeline
-Receive AES pipelines           8         1,126,024 120,862.4  0      561.8      Lane assignment register
+Transmit AES pipelines          8         1,126,024 120,862.4  0      502.6      Lane assignment register
                                                                                  ``meta_q`` to ``in_slot`` of a pipeline
-Transmit GHASH                  1         310,237   38,989.2   0      312.3      Input ``tx_out_ready`` to ``powers``
-Receive GHASH                   1         310,237   38,989.2   0      553.9      Input ``rx_half`` to ``powers``
-Glue                            1         260,438   58,410.2   14     295.5      Input ``stage_valid`` to output
+Receive AES pipelines           8         1,126,024 120,862.4  0      488.1      Lane assignment register
+                                                                                 ``meta_q`` to ``in_slot`` of a pipeline
+Transmit GHASH                  1         310,237   38,989.2   0      351.3      Input ``tx_out_ready`` to ``powers``
+Receive GHASH                   1         310,237   38,989.2   0      598.7      Input ``rx_half`` to ``powers``
+Glue                            1         260,475   58,392.8   14     307.5      Input ``stage_valid`` to output
                                                                                  ``stage_ready``
-Whole unit                                3,132,960 378,113.4  14     95.6
+Whole unit                                3,132,997 378,096.0  14     307.5
 =============================== ========= ========= ========== ====== ========== ======================================
 
 =========== ============= ============ ============= ============
 Corner      Setup WNS     Setup TNS    Hold WNS      Hold TNS
 =========== ============= ============ ============= ============
-WC          95.6 ps       0            71.9 ps       0
-BC          577.8 ps      0            20.8 ps       0
+WC          307.5 ps      0            71.7 ps       0
+BC          583.3 ps      0            20.7 ps       0
 =========== ============= ============ ============= ============
 
-These figures are of the RTL at commit ``aedc5ba``. Both leaves meet inside at both corners
+These figures are of the RTL at commit ``03deab3``. Both leaves meet inside at both corners
 (``lmg_sec_aes_pipe`` 1,223.1 ps at WC and 1,673.8 ps at BC, ``lmg_sec_ghash`` 1,531.0 ps and
-1,821.3 ps), so the worst paths cross a leaf boundary. The first pass gave 112.6 ps at WC. Both
-leaves have inputs that switch more slowly in the unit than in their own runs, so both got a
-second model, and the second pass then counted no slow input. The BC hold figure is before
-clock tree synthesis and hold repair, and is given for information only.
+1,821.3 ps), so the worst paths cross a leaf boundary or lie in the glue. The first pass gave
+the same 307.5 ps at WC. Both leaves have inputs that switch more slowly in the unit than in
+their own runs, so both got a second model, and the second pass then counted no slow input.
+The BC hold figure is before clock tree synthesis and hold repair, and is given for information
+only.
 
-The unit meets setup at both corners. The worst path at WC runs from the re-initialization bit
-of the input ``link`` through the flush of the transmit stage and the ready of its keystream
-queue to ``enable`` of the eight transmit pipelines. It carries the 30 % input delay (625 ps)
-and then 10 cells and 459 ps of glue, half of it the buffer tree of the enable, and the model
-requires ``enable`` 903 ps before the clock edge. An earlier RTL missed at WC by 247.7 ps (TNS
--35,541.9 ps, BC 585.1 ps, same target), on 272 paths from the inputs ``stage_valid`` and
-``link`` through the flush and slot request of the receive stage into ``in_slot``,
-``in_block`` and ``enable`` of the receive pipelines. The key stream now registers its lane
-assignment ahead of the pipelines (see the security design note), so the counter blocks and
-slots come from registers, and the receive pipelines have 561.8 ps left.
+The unit meets setup at both corners. The worst path at WC runs from the input ``stage_valid``
+through the index of the offered stream (the head of the store plus the flits under check) and
+the slot select of the store to the output ``stage_ready``. It carries the 30 % input delay and
+the 30 % output delay (625 ps each) and 11 cells and 526 ps of glue between them.
 
-``make synth-models-lmg_sec`` took 45 minutes (2,691 s) at two threads on a shared machine,
-with a peak of 2.5 GB (2,518,164 KB) in the elaboration of the glue. The leaves were
-synthesized again, and their netlists came out identical to those of the earlier run, so their
-first timing models were kept.
+Two earlier states of the RTL were measured with the same target. Before the key stream
+registered its lane assignment, the unit missed at WC by 247.7 ps (TNS -35,541.9 ps, BC
+585.1 ps), on 272 paths from the inputs ``stage_valid`` and ``link`` through the flush and slot
+request of the receive stage into ``in_slot``, ``in_block`` and ``enable`` of the receive
+pipelines. With the lane assignment register (commit ``aedc5ba``) the unit met at WC by 95.6 ps
+(TNS 0, hold 71.9 ps, BC 577.8 ps, 3,132,960 cells). The worst path then ran from the
+re-initialization bit of ``link`` through the flush of the transmit stage and the ready of its
+keystream queue to ``enable`` of the eight transmit pipelines, 10 cells and 459 ps of glue
+against a model that requires ``enable`` 903 ps before the clock edge. The transmit queue now
+forms that ready without the flush (see the security design note), which gives the figures
+above.
+
+``make synth-models-lmg_sec`` took 22 minutes (1,337 s) at two threads on a shared machine,
+with a peak of 2.5 GB (2,517,924 KB) in the elaboration of the glue. The leaf RTL had not
+changed since the run at commit ``aedc5ba``, so the leaf netlists of that run were reused and
+not synthesized again, and their first timing models were kept. That run synthesized both
+leaves again, and their netlists came out identical to those made before. It took 45 minutes
+(2,691 s) with the same peak.
 
 =============================================== ============== ===========
 Step                                            Elapsed        Peak memory
 =============================================== ============== ===========
 Leaf ``lmg_sec_aes_pipe`` (synthesis)           17.5 min       0.63 GB
 Leaf ``lmg_sec_ghash`` (synthesis)              20.7 min       1.15 GB
-Glue, elaboration and binding of the leaves     42 s           2.52 GB
-Glue, synthesis                                 9.3 min        1.13 GB
-Models timing, first and second pass            61 s and 64 s  1.73 GB
-Second leaf models, ``lmg_sec_aes_pipe``        407 s (WC),    0.80 GB
-                                                303 s (BC)
-Second leaf models, ``lmg_sec_ghash``           325 s (WC),    1.07 GB
-                                                340 s (BC)
+Glue, elaboration and binding of the leaves     47 s           2.52 GB
+Glue, synthesis                                 8.7 min        1.15 GB
+Models timing, first and second pass            64 s and 69 s  1.73 GB
+Second leaf models, ``lmg_sec_aes_pipe``        306 s (WC),    0.79 GB
+                                                320 s (BC)
+Second leaf models, ``lmg_sec_ghash``           252 s (WC),    1.07 GB
+                                                332 s (BC)
 =============================================== ============== ===========
 
-The leaf syntheses ran beside each other, as did the two second models. The first leaf models,
-which this run kept, took 156 s to 297 s per corner and peaked at 1.18 GB when they were made.
+The leaf syntheses are those of the run at commit ``aedc5ba`` and ran beside each other, as did
+the two second models. The first leaf models took 156 s to 297 s per corner and peaked at
+1.18 GB when they were made.
 
 ``lmg_rx_order`` first missed at WC by 605.1 ps with an unpacker that took half a flit per
 cycle (the half-flit row). The five worst end points were bits of ``u_unpack.out_done``, all

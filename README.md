@@ -138,7 +138,7 @@ build. See `doc/known_issues.rst` for what is not met.
 | Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | +65.3 ps (TNS 0), hold +48.6 ps; BC setup +719.9 ps, BC hold -1.5 ps before clock tree synthesis (for information); second pass with leaf models; worst path from `ctx_ranks` of `lmg_red_regs` into `written_valid` of `lmg_red_ctx_table`; 424 macros; measured before the aligned flag check of the lane lock and the in-order parameter of `lmg_rx_order`; see `doc/synthesis.rst` | not measured | `make synth` |
 | The same, per unit run alone (worst of `lmg_tx_pack`, `lmg_replay`, `lmg_fec` decoder, `lmg_crc` checker, `lmg_phy_adapt`, `lmg_red_out`, `lmg_rx_order`, `lmg_rx_unpack`) | at least 0 ps | 56.0 ps (`lmg_rx_order` with `Sec` at 0, TNS 0, from the input `rx_flit` into the NAK frontier), met; `lmg_tx_pack` 102.2 ps; the others 229.3 ps or more (`lmg_replay` 319.9 ps), see `doc/synthesis.rst` | not run | `make synth-UNIT` |
 | The same, parts of units too large to run whole (`lmg_red_lane`, `lmg_red_stage`, `lmg_sec_aes_pipe`, `lmg_sec_ghash`) | at least 0 ps | -19.9 ps (`lmg_red_stage`, TNS -73.6 ps, from an input with the 30% input delay), missed; `lmg_red_lane` 274.6 ps | 330.8 ps (`lmg_sec_aes_pipe`), 878.6 ps (`lmg_sec_ghash`) | `make synth-UNIT` |
-| The same, `lmg_red_ctx`, `lmg_red_gate`, `lmg_red_alu` and `lmg_sec` | at least 0 ps | `lmg_red_alu` bottom-up -94.4 ps (TNS -16,204.8 ps, `make synth-bottom-up-lmg_red_alu`, before the carry select), missed; `lmg_red_ctx` not finished (stopped after 44 minutes in ABC on its second run), `lmg_red_gate` alone synthesized but its timing did not finish, see `doc/synthesis.rst` | `lmg_sec` bottom-up +95.6 ps (TNS 0), met, on a path from the input `link` to the enable of the transmit AES pipelines; hold +71.9 ps; BC setup +577.8 ps; 3,132,960 cells, 14 macros (`fakeram7_64x256`), see `doc/synthesis.rst` | `make synth-UNIT`; `lmg_sec`: `make synth-models-lmg_sec` |
+| The same, `lmg_red_ctx`, `lmg_red_gate`, `lmg_red_alu` and `lmg_sec` | at least 0 ps | `lmg_red_alu` bottom-up -94.4 ps (TNS -16,204.8 ps, `make synth-bottom-up-lmg_red_alu`, before the carry select), missed; `lmg_red_ctx` not finished (stopped after 44 minutes in ABC on its second run), `lmg_red_gate` alone synthesized but its timing did not finish, see `doc/synthesis.rst` | `lmg_sec` bottom-up +307.5 ps (TNS 0), met, on a path from the input `stage_valid` to the output `stage_ready`; hold +71.7 ps; BC setup +583.3 ps; 3,132,997 cells, 14 macros (`fakeram7_64x256`), see `doc/synthesis.rst` | `make synth-UNIT`; `lmg_sec`: `make synth-models-lmg_sec` |
 | Layout at 480 MHz, ASAP7, after clock tree synthesis and routing: every net routed, no router DRC violation, setup and hold at least 0 ps at WC and BC | pass per unit | met by `lmg_lsm` (setup 575.1 ps WC, 783.1 ps BC; hold 10.3 ps WC, 30.9 ps BC), `lmg_red_lane` (213.2, 905.6; 19.9, 30.2), the `lmg_fec` encoder (920.2, 1,184.7; 26.0, 42.3) and `lmg_red_out` (253.5, 667.2; 5.1, 26.2, on a 170 um die for its 5,452 pins, with 5,636 hold buffers), each with every net routed and 0 router DRC; `lmg_phy_adapt` stopped in clock tree synthesis at the hold repair limit and `lmg_crc` in detailed routing at 4.5 GB; `lmg_replay` stopped in power grid generation at PDN-0179; the `lmg_crc` checker and the `lmg_fec` decoder have no layout yet; units too large to lay out here: `lmg_tx_pack`, `lmg_rx_order`, `lmg_sec`, `lmg_red_ctx` at 256 contexts; see `doc/synthesis.rst` (Layout results) | not run | `make pnr-UNIT` |
 | Synthesized netlist in Icarus, from X: every control output known after reset, and one test | pass | units of `make pnr` only: every one passes (`lmg_lsm`, `lmg_phy_adapt`, `lmg_crc` and its checker, `lmg_fec` encoder and decoder, `lmg_replay`, `lmg_red_out`, `lmg_red_lane`); no top-level test, the tile is too large for Icarus | not run | `make gatesim` |
 | Top-level tests `smoke` and `burst12` with the netlists of `lmg_lsm`, `lmg_phy_adapt`, `lmg_crc` (both), `lmg_fec` (both) and `lmg_replay` in port 0 of tile A, in Verilator with the cells expanded from their Liberty functions | pass | pass, both logs the same as on the RTL; build 16.9 min at a 10.6 GB peak, runs 8 s and 14 s (see the synthesis document, section Gate-level simulation) | not run | `make gatesim-top` |
