@@ -100,18 +100,16 @@ Features not built yet
   ``lmg_red_ctx`` did not finish synthesis (the second run, with the ABC area script, was
   stopped after 44 minutes in ABC mapping), and the timing of ``lmg_red_gate`` run alone did
   not finish, so their timing is not known.
-* ``lmg_sec`` misses setup at WC by 247.7 ps (TNS -35,541.9 ps, ``make
-  synth-models-lmg_sec``, bottom-up with its AES pipelines and GHASH blocks as leaves and
-  timed with leaf models). It meets at BC by 585.1 ps. Every failing end point is an input
-  (``in_block``, ``in_slot`` or ``enable``) of the eight pipelines of the receive key stream,
-  and every failing path starts at the input ``stage_valid`` or ``link``. A presented flit
-  decides in the same cycle whether the receive stage flushes its key stream and which key
-  slot it requests, and the key stream forms the counter blocks and slots of its pipelines
-  from that request without a register between, ahead of the whitening, the first round and
-  the S-boxes of the second round. The key stream now registers its lane assignment, so
-  these paths end at a register, but the unit has not been synthesized since, so the figure
-  stands until it is. The flat run of the unit (``make synth-lmg_sec``) has still
-  not finished, and the flat join (``make synth-bottom-up-lmg_sec``) has not been run.
+* ``lmg_sec`` has been timed only bottom-up with leaf models (``make synth-models-lmg_sec``),
+  where it meets setup at WC by 307.5 ps (TNS 0) and at BC by 583.3 ps, on the RTL of commit
+  ``03deab3``. The worst path runs from the input ``stage_valid`` through the slot select of
+  the stream store to the output ``stage_ready``, so in the tile its margin depends on the
+  reorder unit on both sides. Synthesis builds the buffer trees of the pipeline enables
+  without placement, so the margin after layout is not known. Before the key stream
+  registered its lane assignment, the unit missed at WC by 247.7 ps on paths from
+  ``stage_valid`` and ``link`` into the receive pipelines. The flat run of the unit (``make
+  synth-lmg_sec``) has still not finished, and the flat join (``make
+  synth-bottom-up-lmg_sec``) has not been run.
 * ``make pnr`` lays out single units only (see the synthesis document, section Layout
   results). ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_sec`` and ``lmg_red_ctx`` at 256
   contexts are too large to lay out on this machine, and so is ``lmg_red_ctx`` at 16 contexts
