@@ -653,7 +653,10 @@ NaN (0x7FC00000, 0x7FC0) for any NaN result. Min and max follow IEEE 754-2019 mi
 maximum (NaN wins, -0 is below +0). INT32 sum wraps, and INT32 min and max are signed. The
 result message has the context, chunk and format of its contributions, rank 0, result 1, and
 the checksum of the result block. An arithmetic check error re-executes the chunk, and a chunk
-that fails twice is sent with poison set.
+that fails twice is sent with poison set. Every issued beat is checked, and ``RESIDUES`` counts
+each beat that fails its residue check, also when a rewind or a disabled context drops the
+result of that beat afterwards. Each arm of ``INJECT`` that issues is therefore counted exactly
+once.
 
 Results are multicast to every port enabled in ``PORT_MASK``, in the order in which chunks
 complete. Within one context, results leave in chunk order. If an enabled port cannot take a
@@ -959,7 +962,9 @@ Offset              Name         Type Description
                                       Clear a port whose training times out
 0x008               INJECT       RW   Bit 31 arm (self-clearing after the next issued
                                       beat), bits 9:8 ALU stage 0 to 2, bits 5:0 lane. The
-                                      armed beat sees a residue error
+                                      armed beat sees a residue error, counted once in
+                                      ``RESIDUES``. Arm again only after bit 31 reads 0,
+                                      because a write while armed replaces the arm
 0x010               DISCARDS     RO   VC 2 messages discarded by the engine
 0x014               CHECKSUMS    RO   Contributor checksum errors
 0x018               RESIDUES     RO   Arithmetic check errors

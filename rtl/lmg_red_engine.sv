@@ -97,6 +97,14 @@ module lmg_red_engine
   assert property (@(posedge clk) disable iff (!rst_n)
     result_valid != '0 |-> result.header.result && (result.header.rank == '0))
   else $error("lmg_red_engine: result header malformed");
+
+  // Every armed beat is counted once in RESIDUES, through the ALU and the verdict
+  localparam int unsigned InjectDelay = (MaxRanks - 1) * 5 + 1 + 3;
+
+  a_inject_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_inject.valid && (alu_inject.stage != 2'd3) |-> ##InjectDelay residue_event)
+  else $error("lmg_red_engine: armed beat without a counted residue error");
 `endif
 
 endmodule

@@ -208,6 +208,13 @@ module lmg_red_out
   assign result       = hold_q;
   assign stall        = hold_valid_q && !push;
 
+  // Count the residue check of every beat, also one that a rewind has made stale or whose
+  // context was cleared. An injected beat is often stale under back-pressure, and its error
+  // would otherwise be lost although the arm was consumed.
+  logic counted_error;
+
+  assign counted_error = check_valid_q && (check_error_q || (current && checksum_error));
+
   // Register the events, so that the counters see them one cycle late and the verdict logic
   // stays inside this unit
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,7 +223,7 @@ module lmg_red_out
       poisoned_event <= 1'b0;
       result_event   <= 1'b0;
     end else begin
-      residue_event  <= current && error;
+      residue_event  <= counted_error;
       poisoned_event <= push && hold_q.header.poison;
       result_event   <= push;
     end
@@ -237,6 +244,12 @@ module lmg_red_out
       ChunkBits'(free_valid && (free_context == check_tag_q.context_id)))
   else $error("lmg_red_out: context %0d result chunk %0d out of order",
               check_tag_q.context_id, check_tag_q.chunk);
+
+  // Every beat flagged by the ALU is counted, current or not
+  a_residue_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_rsp.valid && alu_rsp.check_error |-> ##3 residue_event)
+  else $error("lmg_red_out: residue error of an ALU beat not counted");
 
   // A held result is never overwritten
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> hold_free)
