@@ -389,10 +389,10 @@ Test                         What it checks                                     
 ``red_error_seeds``          One workload run twice under different error       Invariant:
                              seeds; results equal to the model and to each      same bits
                              other                                              whatever errors
-``red_residue``              Six injected residue errors in mid-stream;         Residue error in
-                             counted, results still exact and not poisoned      mid-stream,
-                                                                                corner case in
-                                                                                ``corner_residue_last``
+``red_residue``              Up to six residue errors injected in mid-stream,   Residue error in
+                             each armed only after the last one issued;         mid-stream,
+                             ``RESIDUES`` equal to the arms that issued (at     corner case in
+                             least one), results still exact and not poisoned   ``corner_residue_last``
 ``red_bad_checksum``         Five contributions with a checksum one too high,   Contribution
                              in four chunks of three four-rank contexts (FP32   checks
                              sum, BF16 max, INT32 sum), on rank 0, on two

@@ -2300,18 +2300,32 @@ module tb_top;
   task automatic test_red_residue();
     lmg_red_ctx_cfg list[$];
     logic [31:0] residues;
+    logic [31:0] inject;
+    int          arms;
     set_channels(16, 0, 1'b0);
     red_bring_up();
     red_contexts(8, 2, 4, 6, 24, -1, -1, '1, list);
     red_program(list, '1);
+
+    // Arm only when the previous arm has issued, so that no arm is overwritten
+    arms = 0;
     for (int i = 0; i < 6; i++) begin
       wait_cycles(300);
-      reg_write(TileB, RedBase + RegRedInject, 32'h8000_0000 | (32'(i % 3) << 8) | 32'(test_rng.range(0, 31)));
+      reg_read(TileB, RedBase + RegRedInject, inject);
+      if (!inject[31]) begin
+        reg_write(TileB, RedBase + RegRedInject, 32'h8000_0000 | (32'(i % 3) << 8) | 32'(test_rng.range(0, 31)));
+        arms++;
+      end
     end
     wait_drain(200000);
+
+    // Compare the count with the arms that issued
+    reg_read(TileB, RedBase + RegRedInject, inject);
+    if (inject[31]) arms--;
     reg_read(TileB, RedBase + RegRedResidues, residues);
-    lmg_tb_log::info($sformatf("red_residue: %0d residue errors counted for 6 injections", residues));
-    if (residues == 0) lmg_tb_log::fail("red_residue: injected residue errors not counted");
+    lmg_tb_log::info($sformatf("red_residue: %0d residue errors counted for %0d issued injections", residues, arms));
+    if (arms == 0) lmg_tb_log::fail("red_residue: no injection issued");
+    if (residues != 32'(arms)) lmg_tb_log::fail("red_residue: RESIDUES does not match the injections that issued");
     red_check_counters(total_chunks(list));
     finish_test();
   endtask
