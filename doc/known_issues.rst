@@ -45,15 +45,6 @@ Missed targets and failing tests
   expected 32``. The run repeated exactly with ``+verilator+seed+7``. The specification does not
   say in so many words whether a message that holds 32 granules and no TLAST is still open, so
   whether the tile or the testbench's reading is to change has not been decided.
-* ``random_regress_s81`` fails in the default build (``random_regress +seed=81``). The run
-  armed two residue errors through ``INJECT``, the first before any beat issued and the
-  second at the mid-run events (1,041 cycles after the traffic started), when the arm bit had
-  cleared and results were still outstanding. Every message and all 536 results arrived and
-  matched the model, and the arm bit was clear at the end, so both armed beats had issued. ``RESIDUES`` read 1 where the test
-  expects 2 (``2 residue errors consumed, RESIDUES 1``), so one armed beat issued without a
-  counted residue error, although the specification says that the armed beat sees one. Whether
-  that beat was dropped by a rewind of the engine before its check, or the error was not
-  counted, has not been traced. The run repeated exactly with ``+verilator+seed+5``.
 
 
 Features not built yet
@@ -153,17 +144,10 @@ Features not built yet
 Weaknesses found by reasoning or probes
 ---------------------------------------
 
-* ``red_residue`` fails at seed 12 in the default build (``Vtb_top +test=red_residue +seed=12
-  +verilator+rand+reset+2 +verilator+seed+12``). It arms ``INJECT`` six times, 300 cycles apart
-  while 8 contexts of 24 chunks run, with stage ``i`` modulo 3 and a lane drawn from the seed.
-  All 768 results arrived and matched the model, but ``RESIDUES`` read 0 (``0 residue errors
-  counted for 6 injections``), and the test requires at least one. At seeds 7 to 11 it counted
-  2 and at seed 1 (``make test``) 3. The test does not read whether each arm was taken by an
-  issued beat before the next was written, so it cannot tell an arm that was overwritten from
-  an armed beat without a counted error, which the specification rules out. It checks only for
-  a count above zero, so it passes while arms go uncounted. The run repeated exactly with ``+verilator+seed+3``. It is not in the test list,
-  which runs the directed tests at seed 1 only, and the cause has not been traced. The failure
-  of ``random_regress_s81`` (one of two issued arms counted) may share it.
+* ``lmg_red_out`` now counts the residue error of every issued beat, also one that a rewind
+  has made stale. Its figures after synthesis and layout and the gate-level runs were measured
+  before this change and have not been measured since. A mismatch of the result checksum is
+  still counted only for a current beat, so such a mismatch in a stale beat goes uncounted.
 
 * The lane lock of ``lmg_phy_adapt`` now judges training word flags per index after lane
   alignment, and training words now carry a restart parity and a restart acknowledge that

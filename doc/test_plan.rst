@@ -620,7 +620,12 @@ and ``burst12``, ``burst40``, ``replay_random``, ``acknak_loss``, ``fec_bitflip`
 four at a time with a limit of 600 seconds each, in the same form as above. Of the regression
 seeds, 50 passed and 52 and 81 failed, and of the error tests 71 passed and ``red_residue``
 failed at seed 12. Each failure repeated exactly with another ``+verilator+seed``, and the
-three are listed in the known issues. Seeds 52 and 81 run in ``make test`` as known failures.
+three were listed in the known issues. Seeds 52 and 81 run in ``make test``. The failures at
+seed 81 and of ``red_residue`` at seed 12 came from armed beats that a rewind had made stale,
+whose residue error the engine dropped with their result. Now that the residue error of every
+issued beat is counted, ``random_regress`` at seed 81 counts both of its issued arms, and
+``red_residue`` at seeds 1 and 7 to 12 counts every arm that issued (2 or 4 of 6). Seed 52
+remains a known failure.
 Run at seed 3 with ``+verilator+seed+1`` and ``+verilator+seed+3``, and as
 ``random_regress_s3``, ``random_regress`` gave the same log line for line, apart from the
 printed state of the process RNG.
