@@ -65,6 +65,9 @@ endif
 # Room between the RAM macros for the power grid rails
 ifeq ($(DESIGN_NAME),lmg_replay)
 export MACRO_PLACE_HALO = 10 10
+# Hold repair of the 2,048 RAM write data pins, which take the input flit body directly
+export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
+export LMG_HOLD_BUFFER_PERCENT = 100
 endif
 
 # At most three threads, because the whole tile shares the machine with other jobs
