@@ -58,6 +58,8 @@ endif
 # Hold repair of the input-fed receive and transmit lane registers needs more than the stock
 # 20 % of buffers
 ifeq ($(DESIGN_NAME),lmg_phy_adapt)
+# Room for the hold buffers, about a quarter of its cells, in detailed placement
+export CORE_UTILIZATION = 25
 export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
 export LMG_HOLD_BUFFER_PERCENT = 50
 endif
