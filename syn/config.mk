@@ -65,9 +65,21 @@ export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
 export LMG_HOLD_BUFFER_PERCENT = 50
 endif
 
+# Hold repair of the input-fed receive and transmit lane registers needs more than the stock
+# 20 % of buffers
+ifeq ($(DESIGN_NAME),lmg_phy_adapt)
+# Room for the hold buffers, about a quarter of its cells, in detailed placement
+export CORE_UTILIZATION = 25
+export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
+export LMG_HOLD_BUFFER_PERCENT = 50
+endif
+
 # Room between the RAM macros for the power grid rails
 ifeq ($(DESIGN_NAME),lmg_replay)
 export MACRO_PLACE_HALO = 10 10
+# Hold repair of the 2,048 RAM write data pins, which take the input flit body directly
+export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
+export LMG_HOLD_BUFFER_PERCENT = 100
 endif
 
 # At most three threads, because the whole tile shares the machine with other jobs
