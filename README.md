@@ -128,7 +128,7 @@ build. See `doc/known_issues.rst` for what is not met.
 | Figure | Target | Measured | Measured, security build | Make target (test) |
 | --- | --- | --- | --- | --- |
 | Transmit latency, first `s_axis` beat to first lane word | at most 14 cycles | 10 to 11 cycles | 12 to 13 cycles | `make test` (`latency`) |
-| Receive latency, first lane word to first `m_axis` beat | at most 22 cycles | 15 to 21 cycles | 16 to 20 cycles | `make test` (`latency`) |
+| Receive latency, first lane word to first `m_axis` beat | at most 22 cycles | 15 to 19 cycles | 16 to 20 cycles | `make test` (`latency`) |
 | NAK received to first lane word of the replay | at most 24 cycles | 19 cycles | 19 cycles | `make test` (`nak_latency`) |
 | Goodput at a post-FEC flit error rate of 1e-2, one VC | at least 95% of error-free | 99.2% (7.00 granules per cycle error-free) | 99.1% (6.50 granules per cycle error-free, `make top-run-goodput TOP_CFG=sec TOP_ARGS_sec_goodput=+window=20000`); `make test` uses windows too short for the figure | `make test` (`goodput`, 5,000-cycle windows in the security build) |
 | Goodput at a post-FEC flit error rate of 1e-2, mixed VCs | at least 95% of error-free | 96.8% (6.58 granules per cycle error-free) | 96.7% (6.40 granules per cycle error-free, `make top-run-goodput TOP_CFG=sec TOP_ARGS_sec_goodput=+window=20000`); `make test` uses windows too short for the figure | `make test` (`goodput`, 5,000-cycle windows in the security build) |
