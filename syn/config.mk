@@ -64,6 +64,13 @@ export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
 export LMG_HOLD_BUFFER_PERCENT = 50
 endif
 
+# Hold repair of the decoder's 2,280 input-fed end points needs more than the stock 20 % of
+# buffers
+ifeq ($(DESIGN_NAME)/$(FLOW_VARIANT),lmg_fec/decode)
+export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
+export LMG_HOLD_BUFFER_PERCENT = 50
+endif
+
 # Room between the RAM macros for the power grid rails
 ifeq ($(DESIGN_NAME),lmg_replay)
 export MACRO_PLACE_HALO = 10 10
