@@ -143,16 +143,16 @@ Weaknesses found by reasoning or probes
 ---------------------------------------
 
 * ``lmg_red_out`` now counts the residue error of every issued beat, also one that a rewind
-  has made stale. Its figures after synthesis and layout and the gate-level runs were measured
-  before this change and have not been measured since. A mismatch of the result checksum is
+  has made stale. Its figures after synthesis and layout were measured before this change,
+  and its gate-level test (``make gatesim-lmg_red_out``) passes with it. A mismatch of the result checksum is
   still counted only for a current beat, so such a mismatch in a stale beat goes uncounted.
 
 * The lane lock of ``lmg_phy_adapt`` now judges training word flags per index after lane
   alignment, and training words now carry a restart parity and a restart acknowledge that
-  ``lmg_lsm`` and the deskew of ``lmg_phy_adapt`` check. The figures of both units after
-  synthesis and layout, their gate-level runs (``make gatesim`` and ``make gatesim-top``) and
-  the tile figure of ``make synth`` were measured on the RTL before these changes and have not
-  been measured since.
+  ``lmg_lsm`` and the deskew of ``lmg_phy_adapt`` check. ``make gatesim``, ``make
+  gatesim-top`` and the layout of ``lmg_lsm`` were run again with these changes and pass. The
+  figures of both units after synthesis alone and the tile figure of ``make synth`` were
+  measured on the RTL before them.
 * The restart parity is one bit. A port that restarts training twice within one round trip of
   the link, which takes a training failure, a training time-out shorter than the round trip or
   two enables in that time, can again leave training on TS2 that its peer sent before either

@@ -475,6 +475,13 @@ Unit (``make gatesim-X``)   Cells               Synthesis Clock   Compile  Peak 
 ``lmg_red_lane``            7,424               24 s      64      2.4 s    176 MB   PASS
 =========================== =================== ========= ======= ======== ======== ======
 
+``make gatesim`` was run again on commit ``f4abf62``, which adds the restart acknowledge of
+training to ``lmg_lsm``, ``lmg_phy_adapt`` and the deskew and the wider control and status
+words of their gate-level testbenches. It synthesized every unit again and every unit of
+``GATESIM_UNITS``, the four new ones included, passed. ``lmg_red_out`` passed again on its own
+(``make gatesim-lmg_red_out``) after its residue count changed. The table above keeps the
+figures of the run on ``aedc5ba``.
+
 The whole tile is not simulated at gate level, because it is too large for Icarus. Its joined
 netlist will hold at least 5.3 million cells (see Bottom-up run of the tile), and the top-level
 test runs two tiles. For the 31,164 cells of ``lmg_crc`` (``make gatesim-lmg_crc``) the
@@ -574,6 +581,11 @@ Step                                            Time      Peak memory Result
                                                                       destroyed, 12 NAKs,
                                                                       one go-back-N pass
 =============================================== ========= =========== ========================
+
+``make gatesim-top`` was run again on commit ``f4abf62``, with the restart acknowledge of
+training in the netlists of ``lmg_lsm`` and ``lmg_phy_adapt``. Both tests passed, and build
+and runs took 12 minutes in all with a warm compiler cache. The summed memory was not sampled
+in that run.
 
 Build under the top-level build lock only with at least 12 GB available. An earlier build
 without the trimming step was killed with signal 9 after its first Verilator pass had
@@ -936,14 +948,15 @@ of timing repair. Slack is in picoseconds.
 ============================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
 Unit (make target)                           Cells  Area (um2) Util. (%) Setup WC Hold WC Setup BC Hold BC Routed nets DRC Result
 ============================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
-``lmg_lsm`` (``make pnr-lmg_lsm``)           1,637  189.2      39.2      575.1    10.3    783.1    30.9    1,545       0   Pass
+``lmg_lsm`` (``make pnr-lmg_lsm``)           1,622  186.9      39.6      609.9    3.0     782.0    30.1    1,536       0   Pass
 ``lmg_red_lane`` (``make pnr-lmg_red_lane``) 7,845  957.3      36.3      213.2    19.9    905.6    30.2    7,252       0   Pass
 ``lmg_fec`` encoder (``make pnr-lmg_fec``)   14,261 2,069.7    41.0      920.2    26.0    1,184.7  42.3    14,256      0   Pass
 ``lmg_red_out`` (``make pnr-lmg_red_out``)   28,347 3,463.8    12.6      253.5    5.1     667.2    26.2    26,247      0   Pass
 ============================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
 
 Every signal net with two or more pins is routed in each layout of the table. The
-``lmg_lsm`` run took 3.4 minutes at a peak of 1.9 GB, the ``lmg_red_lane`` run 18.3 minutes
+``lmg_lsm`` row is the run on commit ``f4abf62``, with the restart acknowledge of training,
+which took 3.0 minutes at a peak of 1.6 GB (the run before it took 3.4 minutes at 1.9 GB), the ``lmg_red_lane`` run 18.3 minutes
 at 3.5 GB and the ``lmg_fec`` encoder run 27.5 minutes at 5.7 GB, on a machine shared with
 other jobs. The ``lmg_red_out`` run was made in two parts. The first ran from synthesis until
 hold repair stopped in clock tree synthesis (10.4 minutes, 0.8 GB), and the second ran again
