@@ -919,7 +919,8 @@ parameters, as ``make synth`` does (``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Che
 ``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"``). The register block of the tile is
 ``lmg_apb_bridge`` and ``lmg_regs``. Each is laid out as a unit of its own, the bridge with
 both clocks. The flow places the core at 35 % utilization. The runs below used four threads
-(``NUM_CORES=4``), except ``lmg_red_out``, which used three.
+(``NUM_CORES=4``), except ``lmg_red_out`` and the runs on commit ``f4abf62`` and later,
+which used three.
 
 ``lmg_red_out`` has 5,452 pins, which do not fit on the edge of the die at 35 % utilization
 (PPL-0024). At two tracks per pin on M4 and M5 (48 nm pitch) they need about 525 um of edge,
@@ -945,14 +946,15 @@ and hold slack are at least 0 at WC and BC after clock tree synthesis and routin
 Cells and area exclude the filler cells and include tap cells, clock buffers and the buffers
 of timing repair. Slack is in picoseconds.
 
-============================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
-Unit (make target)                           Cells  Area (um2) Util. (%) Setup WC Hold WC Setup BC Hold BC Routed nets DRC Result
-============================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
-``lmg_lsm`` (``make pnr-lmg_lsm``)           1,622  186.9      39.6      609.9    3.0     782.0    30.1    1,536       0   Pass
-``lmg_red_lane`` (``make pnr-lmg_red_lane``) 7,845  957.3      36.3      213.2    19.9    905.6    30.2    7,252       0   Pass
-``lmg_fec`` encoder (``make pnr-lmg_fec``)   14,261 2,069.7    41.0      920.2    26.0    1,184.7  42.3    14,256      0   Pass
-``lmg_red_out`` (``make pnr-lmg_red_out``)   28,347 3,463.8    12.6      253.5    5.1     667.2    26.2    26,247      0   Pass
-============================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
+================================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
+Unit (make target)                               Cells  Area (um2) Util. (%) Setup WC Hold WC Setup BC Hold BC Routed nets DRC Result
+================================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
+``lmg_lsm`` (``make pnr-lmg_lsm``)               1,622  186.9      39.6      609.9    3.0     782.0    30.1    1,536       0   Pass
+``lmg_red_lane`` (``make pnr-lmg_red_lane``)     7,845  957.3      36.3      213.2    19.9    905.6    30.2    7,252       0   Pass
+``lmg_fec`` encoder (``make pnr-lmg_fec``)       14,261 2,069.7    41.0      920.2    26.0    1,184.7  42.3    14,256      0   Pass
+``lmg_red_out`` (``make pnr-lmg_red_out``)       28,347 3,463.8    12.6      253.5    5.1     667.2    26.2    26,247      0   Pass
+``lmg_apb_bridge`` (``make pnr-lmg_apb_bridge``) 955    105.2      44.1      1,144.4  50.2    1,313.8  29.3    908         0   Pass
+================================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
 
 Every signal net with two or more pins is routed in each layout of the table. The
 ``lmg_lsm`` row is the run on commit ``f4abf62``, with the restart acknowledge of training,
@@ -961,30 +963,40 @@ at 3.5 GB and the ``lmg_fec`` encoder run 27.5 minutes at 5.7 GB, on a machine s
 other jobs. The ``lmg_red_out`` run was made in two parts. The first ran from synthesis until
 hold repair stopped in clock tree synthesis (10.4 minutes, 0.8 GB), and the second ran again
 from clock tree synthesis to the end (54.1 minutes, of which detailed routing took 34.4). Its
-peak was 13.7 GB, in detailed routing.
+peak was 13.7 GB, in detailed routing. Its row predates the residue count of every issued
+beat, a one-line change of ``lmg_red_out``. The ``lmg_apb_bridge`` run (commit ``df708d8``)
+took 2.5 minutes at a peak of 1.5 GB.
 
 The following layouts did not finish:
 
-================================================= ==================== ==================================
+================================================= ==================== ==========================================================
 Unit (make target)                                Stopped in           Reason
-================================================= ==================== ==================================
-``lmg_phy_adapt`` (``make pnr-lmg_phy_adapt``)    Clock tree synthesis Hold repair on the input registers
-                                                                       reached the flow's limit on added
-                                                                       buffers (see the known issues)
-``lmg_crc`` (``make pnr-lmg_crc``)                Detailed routing     Ended by signal 9 at 4.5 GB while
-                                                                       the machine was short of memory
-``lmg_replay`` (``make pnr-lmg_replay``)          Power grid           PDN-0179, a 1.1 um channel
-                                                                       between two of its eight RAM
-                                                                       macros has no ground strap.
-                                                                       A 10 um halo passes the
-                                                                       floorplan, the rest is not run
-``lmg_crc`` checker and ``lmg_fec`` decoder       Not started          The layouts run one at a time and
-                                                                       these had not started
-``lmg_rx_unpack`` (``make pnr-lmg_rx_unpack``)    Not started          Added to ``PNR_UNITS`` after the
-                                                                       runs above
-``lmg_regs`` (``make pnr-lmg_regs``)              Not started          The same
-``lmg_apb_bridge`` (``make pnr-lmg_apb_bridge``)  Not started          The same
-================================================= ==================== ==================================
+================================================= ==================== ==========================================================
+``lmg_phy_adapt`` (``make pnr-lmg_phy_adapt``)    Detailed placement   Second attempt, with a hold buffer limit of 50 %: hold
+                                                  after clock tree     repair met hold on its 2,325 input-fed end points with
+                                                  synthesis            32,777 buffers (24 % more area), and detailed placement
+                                                                       then left 9 hold buffers unplaced at 35 % utilization
+                                                                       (DPL-0036). The first attempt stopped at the stock limit
+                                                                       (RSZ-0060). A third attempt at 25 % utilization is set in
+                                                                       ``syn/config.mk`` and has not been run
+``lmg_replay`` (``make pnr-lmg_replay``)          Clock tree synthesis Second attempt, with the 10 um halo that took the
+                                                                       floorplan through the power grid (the first stopped there
+                                                                       at PDN-0179): 5,230 end points miss hold, the worst by
+                                                                       419.6 ps, on the write data pins of the RAM macros, which
+                                                                       take the input flit body directly. Hold repair stopped at
+                                                                       the stock limit with 5,846 buffers (RSZ-0060). A limit of
+                                                                       100 % is set in ``syn/config.mk`` and has not been run
+``lmg_crc`` (``make pnr-lmg_crc``)                Detailed routing     Ended by signal 9 at 4.5 GB while the machine was short of
+                                                                       memory
+``lmg_crc`` checker (``make pnr-lmg_crc_check``)  Detailed routing     Ended by signal 9 at 13.6 GB, 60 % through the first
+                                                                       iteration of detailed routing (4,058 violations open
+                                                                       then), while other jobs held the rest of the 24 GB
+``lmg_fec`` decoder (``make pnr-lmg_fec_decode``) Clock tree synthesis 2,280 end points fed from input ports miss hold. Hold
+                                                                       repair stopped at the stock limit with 9,785 buffers, at
+                                                                       -33.2 ps (RSZ-0060). A limit of 50 % is set in
+                                                                       ``syn/config.mk`` and has not been run
+``lmg_rx_unpack`` (``make pnr-lmg_rx_unpack``)    Not started          The layouts run one at a time and this one had not started
+================================================= ==================== ==========================================================
 
 The following units are not laid out:
 
