@@ -22,17 +22,25 @@ Missed targets and failing tests
   32 lanes into the first stage of the integer lane. That is the figure of the second attempt,
   in which the lane forms the high half of its sum for both carries. The first measured
   -103.4 ps. In the tile that input comes from a register and carries no input delay.
-* The layout of ``lmg_phy_adapt`` (``make pnr-lmg_phy_adapt``) stops in clock tree synthesis.
-  Hold repair found 2,381 end points with negative hold slack, the worst -237 ps, all on
-  registers that take an input port through little or no logic (``in_data`` of the receive
-  lanes from ``rx_lane_data`` and ``tx_lane_data`` from ``tx_half``). It inserted 13,067
-  buffers and then reached the flow's limit on added buffers (RSZ-0060). The input ports carry
-  a minimum delay of 5 % of the period (104 ps) against the ideal clock, while the 12,099
-  clock sinks sit behind a six-level tree, so every such register needs the difference in
-  buffers. In the tile these inputs come from registers on the same clock tree. The layout
-  has not been run again. The constraints stay as specified. The flow offers no setting for
-  the repair limit, but the hook ``syn/hold_buffers.tcl`` raises it for a unit named in
-  ``syn/config.mk``, as it does for ``lmg_red_out``. It has not been tried on this unit.
+* The layouts of ``lmg_phy_adapt``, ``lmg_replay`` and the ``lmg_fec`` decoder miss hold after
+  clock tree synthesis on registers and RAM pins that take an input port through little or no
+  logic. The input ports carry a minimum delay of 5 % of the period (104 ps) against the ideal
+  clock, while the clock reaches the sinks through a tree several levels deep, so each such end
+  point needs the difference in hold buffers. In the tile these inputs come from registers on
+  the same clock tree. The constraints stay as specified.
+
+  * ``lmg_phy_adapt``, second attempt (``make pnr-lmg_phy_adapt`` with a hold buffer limit of
+    50 %): hold was met on all 2,325 end points with 32,777 buffers, and detailed placement
+    then left 9 of them unplaced at 35 % utilization (DPL-0036). The best figure is therefore
+    hold met after clock tree synthesis, with no routed layout.
+  * ``lmg_replay``, second attempt: 5,230 end points, the worst -419.6 ps at the write data
+    pins of its RAM macros, which take the input flit body directly. Hold repair stopped at
+    the stock limit of 5,846 buffers (RSZ-0060).
+  * ``lmg_fec`` decoder, first attempt: 2,280 end points, -33.2 ps left when hold repair
+    stopped at the stock limit of 9,785 buffers.
+
+  ``syn/config.mk`` now sets 25 % utilization for ``lmg_phy_adapt`` and a hold buffer limit of
+  100 % for ``lmg_replay`` and 50 % for the decoder. None of these runs has been made.
 * ``random_regress_s52`` fails in the default build (``random_regress +seed=52``, with any
   ``+verilator+seed``). Source A port 3 draws over-long (5%) and cut (1%) messages. Message 511
   on VC 1 was drawn 39 granules long and cut after its fourth beat, so the ``s_axis`` of A port 3
@@ -105,21 +113,16 @@ Features not built yet
   results). ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_sec`` and ``lmg_red_ctx`` at 256
   contexts are too large to lay out on this machine, and so is ``lmg_red_ctx`` at 16 contexts
   (245,256 cells after synthesis), whose netlist is simulated by ``make gatesim`` but not laid
-  out. ``lmg_rx_unpack`` and the register block (``lmg_regs`` and ``lmg_apb_bridge``) are in
-  ``PNR_UNITS`` but have not been laid out yet. ``lmg_red_regs``, the register window of the
-  reduction engine, is part of ``lmg_red_ctx`` and is not laid out alone. Of the units of ``PNR_UNITS``, ``lmg_lsm``, ``lmg_red_lane``,
-  the ``lmg_fec`` encoder and ``lmg_red_out`` are routed and meet setup and hold at both
-  corners. The layout of ``lmg_crc`` was ended by signal 9 in detailed routing at 4.5 GB
-  while the machine was short of memory. The layout of ``lmg_replay`` stops in power grid generation at PDN-0179.
-  The macro placer (halo 2 um) left a channel 1.1 um high and 37 um wide between two RAM
-  macros, whose M2 ground rail the power grid cannot reach (PDN-0178 on the channel
-  (192.4, 89.6) to (229.6, 90.7), then PDN-0179). With a 10 um macro halo for this unit
-  (``syn/config.mk``) the floorplan passes power grid generation (the flow's ``floorplan``
-  target), but the rest of the layout has not been run.
+  out. ``lmg_red_regs``, the register window of the reduction engine, is part of ``lmg_red_ctx``
+  and is not laid out alone. Of the units of ``PNR_UNITS``, ``lmg_lsm``, ``lmg_red_lane``, the
+  ``lmg_fec`` encoder, ``lmg_red_out`` and ``lmg_apb_bridge`` are routed and meet setup and
+  hold at both corners. ``lmg_phy_adapt``, ``lmg_replay`` and the ``lmg_fec`` decoder miss
+  hold (the entry above). The layouts of ``lmg_crc`` and its checker were ended by signal 9 in
+  detailed routing, at 4.5 GB and at 13.6 GB, while other jobs shared the 24 GB machine.
+  ``lmg_rx_unpack`` has not been laid out, and ``lmg_regs`` is in progress.
   ``lmg_red_out`` needs a 170 um die for its 5,452 pins and 5,636 hold buffers, about a fifth
   of its cells, because it is laid out alone (see the synthesis document, section Layout
-  results). The ``lmg_crc`` checker and
-  the ``lmg_fec`` decoder were stopped to free memory and have no finished layout.
+  results).
 * No top-level test has run on a synthesized netlist. Gate-level simulation (``make
   gatesim``) runs a unit testbench on the netlist of every unit of ``GATESIM_UNITS`` instead. The
   tile's netlist will hold at least 5.3 million cells, and at the rate measured on
