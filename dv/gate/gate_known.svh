@@ -56,3 +56,15 @@
                  control_unknown[index], control_first[index], control_last[index]);
     end
   endtask
+
+  // Print the verdict and end the run
+  task automatic finish_test();
+    report_known();
+    if (errors == 0 && unknown_total == 0) begin
+      $display("PASS %s", TestName);
+    end else begin
+      $display("%s: %0d errors, %0d unknown outputs", TestName, errors, unknown_total);
+      $display("FAIL %s", TestName);
+    end
+    $finish;
+  endtask

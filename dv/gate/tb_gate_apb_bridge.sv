@@ -195,14 +195,7 @@ module tb_gate_apb_bridge;
     // Check that every case arose
     $display("%s: %0d core requests", TestName, core_requests);
     if (core_requests != 4) fail("expected 4 core requests");
-    report_known();
-    if (errors == 0 && unknown_total == 0) begin
-      $display("PASS %s", TestName);
-    end else begin
-      $display("%s: %0d errors, %0d unknown outputs", TestName, errors, unknown_total);
-      $display("FAIL %s", TestName);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

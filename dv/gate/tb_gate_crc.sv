@@ -168,15 +168,8 @@ module tb_gate_crc;
 
     // Check that every flit came out
     if (received != NumHalves) fail($sformatf("%0d halves out, expected %0d", received, NumHalves));
-    report_known();
-    if (errors == 0 && unknown_total == 0) begin
-      $display("tb_gate_crc: %0d flits checked against CRC-64/XZ", NumFlits);
-      $display("PASS tb_gate_crc");
-    end else begin
-      $display("tb_gate_crc: %0d mismatches, %0d unknown control outputs", errors, unknown_total);
-      $display("FAIL tb_gate_crc");
-    end
-    $finish;
+    $display("%s: %0d flits checked against CRC-64/XZ", TestName, NumFlits);
+    finish_test();
   end
 
 endmodule

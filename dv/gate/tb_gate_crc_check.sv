@@ -166,14 +166,7 @@ module tb_gate_crc_check;
     if (good_flits == 0 || crc_errors == 0) fail("no good flit or no CRC error seen");
     $display("%s: %0d flits out, %0d good, %0d CRC errors", TestName, received, good_flits,
              crc_errors);
-    report_known();
-    if (errors == 0 && unknown_total == 0) begin
-      $display("PASS %s", TestName);
-    end else begin
-      $display("%s: %0d errors, %0d unknown outputs", TestName, errors, unknown_total);
-      $display("FAIL %s", TestName);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -132,14 +132,7 @@ module tb_gate_fec;
     end
     if (out_halves[2*NumFlits-1] !== '0) fail("zero flit has parity");
     $display("%s: %0d halves out, parity of %0d sets checked", TestName, received, NumSets);
-    report_known();
-    if (errors == 0 && unknown_total == 0) begin
-      $display("PASS %s", TestName);
-    end else begin
-      $display("%s: %0d errors, %0d unknown outputs", TestName, errors, unknown_total);
-      $display("FAIL %s", TestName);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

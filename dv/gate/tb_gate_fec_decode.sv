@@ -140,14 +140,7 @@ module tb_gate_fec_decode;
     if (corrected == 0 || uncorrectable == 0) fail("no corrected or no uncorrectable flit");
     $display("%s: %0d halves out, %0d flits corrected, %0d uncorrectable", TestName, received,
              corrected, uncorrectable);
-    report_known();
-    if (errors == 0 && unknown_total == 0) begin
-      $display("PASS %s", TestName);
-    end else begin
-      $display("%s: %0d errors, %0d unknown outputs", TestName, errors, unknown_total);
-      $display("FAIL %s", TestName);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

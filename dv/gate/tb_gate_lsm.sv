@@ -109,14 +109,7 @@ module tb_gate_lsm;
       $display("%s: ERROR training never timed out", TestName);
     end
     $display("%s: %0d cycles in training, %0d time-outs", TestName, training_cycles, timeouts);
-    report_known();
-    if (errors == 0 && unknown_total == 0) begin
-      $display("PASS %s", TestName);
-    end else begin
-      $display("%s: %0d errors, %0d unknown outputs", TestName, errors, unknown_total);
-      $display("FAIL %s", TestName);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -87,14 +87,7 @@ module tb_gate_phy_adapt;
       $display("%s: ERROR the receiver never locked", TestName);
     end
     $display("%s: %0d words sent, locked for %0d cycles", TestName, sent_words, locked_cycles);
-    report_known();
-    if (errors == 0 && unknown_total == 0) begin
-      $display("PASS %s", TestName);
-    end else begin
-      $display("%s: %0d errors, %0d unknown outputs", TestName, errors, unknown_total);
-      $display("FAIL %s", TestName);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

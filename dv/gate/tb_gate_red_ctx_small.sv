@@ -251,14 +251,7 @@ module tb_gate_red_ctx_small;
       fail("expected one discard on ports 1 and 3 and a count of 2");
     if (issues != 1) fail("a discarded contribution was issued");
 
-    report_known();
-    if (errors == 0 && unknown_total == 0) begin
-      $display("PASS %s", TestName);
-    end else begin
-      $display("%s: %0d errors, %0d unknown outputs", TestName, errors, unknown_total);
-      $display("FAIL %s", TestName);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -125,14 +125,7 @@ module tb_gate_red_lane;
     if (injected != 1) fail("injected residue error not seen");
     if (checked != NumBeats) fail($sformatf("%0d of %0d beats compared", checked, NumBeats));
     $display("%s: %0d beats checked", TestName, checked);
-    report_known();
-    if (errors == 0 && unknown_total == 0) begin
-      $display("PASS %s", TestName);
-    end else begin
-      $display("%s: %0d errors, %0d unknown outputs", TestName, errors, unknown_total);
-      $display("FAIL %s", TestName);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

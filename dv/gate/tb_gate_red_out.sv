@@ -154,14 +154,7 @@ module tb_gate_red_out;
     if (results != 3 || frees != 3 || rewinds != 1 || residues != 2 || poisoned != 1 ||
         stalls == 0)
       fail("expected 3 results, 3 frees, 1 rewind, 2 residue errors, 1 poisoned and a stall");
-    report_known();
-    if (errors == 0 && unknown_total == 0) begin
-      $display("PASS %s", TestName);
-    end else begin
-      $display("%s: %0d errors, %0d unknown outputs", TestName, errors, unknown_total);
-      $display("FAIL %s", TestName);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -227,14 +227,7 @@ module tb_gate_regs;
              TestName, red_requests, sec_requests, retrain_pulses, irq_cycles);
     if (red_requests != 1 || sec_requests != 0 || retrain_pulses != 1 || irq_cycles == 0)
       fail("expected 1 reduction request, no security request, 1 retrain pulse and an interrupt");
-    report_known();
-    if (errors == 0 && unknown_total == 0) begin
-      $display("PASS %s", TestName);
-    end else begin
-      $display("%s: %0d errors, %0d unknown outputs", TestName, errors, unknown_total);
-      $display("FAIL %s", TestName);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

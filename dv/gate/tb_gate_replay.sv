@@ -388,14 +388,7 @@ module tb_gate_replay;
     $display("%s: %0d data flits, %0d null flits, %0d replays, %0d expiries", TestName, data_flits,
              null_flits, replays, expiries);
 
-    report_known();
-    if (errors == 0 && unknown_total == 0) begin
-      $display("PASS %s", TestName);
-    end else begin
-      $display("%s: %0d mismatches, %0d unknown control outputs", TestName, errors, unknown_total);
-      $display("FAIL %s", TestName);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -268,14 +268,7 @@ module tb_gate_rx_unpack;
     // Check that every flit was compared
     $display("%s: %0d flits and %0d reduction halves compared", TestName, compared, red_compared);
     if (compared != NumFlits || red_compared != 2) fail("not every flit was compared");
-    report_known();
-    if (errors == 0 && unknown_total == 0) begin
-      $display("PASS %s", TestName);
-    end else begin
-      $display("%s: %0d errors, %0d unknown outputs", TestName, errors, unknown_total);
-      $display("FAIL %s", TestName);
-    end
-    $finish;
+    finish_test();
   end
 
 endmodule
