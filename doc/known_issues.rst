@@ -154,8 +154,8 @@ Weaknesses found by reasoning or probes
   alignment, and training words now carry a restart parity and a restart acknowledge that
   ``lmg_lsm`` and the deskew of ``lmg_phy_adapt`` check. ``make gatesim``, ``make
   gatesim-top`` and the layout of ``lmg_lsm`` were run again with these changes and pass. The
-  figures of both units after synthesis alone and the tile figure of ``make synth`` were
-  measured on the RTL before them.
+  figures of both units after synthesis alone and the tile figure of ``make synth`` (commit
+  ``aedc5ba``) were measured on the RTL before them.
 * The restart parity is one bit. A port that restarts training twice within one round trip of
   the link, which takes a training failure, a training time-out shorter than the round trip or
   two enables in that time, can again leave training on TS2 that its peer sent before either

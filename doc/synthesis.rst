@@ -377,9 +377,12 @@ Leaf                  Cells   Input bits Model (s) Run (s) Peak (GB) Inside WC I
 ``lmg_apb_bridge``    565     94         0         2       0.14      1,775.7   1,936.7
 ===================== ======= ========== ========= ======= ========= ========= =========
 
-The last run of ``make synth``, on the RTL with the boundary paths registered, meets setup at
-both corners in its second pass. Its RTL predates the aligned flag check of the lane lock and
-the in-order check as a parameter of ``lmg_rx_order``.
+The last run of ``make synth``, on commit ``aedc5ba`` (with the boundary paths registered, the
+aligned flag check of the lane lock and the in-order check as a parameter of ``lmg_rx_order``),
+meets setup at both corners in its second pass. It gives the same figures and worst path as
+the run before it on commit ``a91b104``. Its RTL predates the restart acknowledge of training
+in ``lmg_lsm``, ``lmg_phy_adapt`` and the deskew, and the residue count of every issued beat in
+``lmg_red_out``.
 
 =========== ============= ============ ============= ============
 Corner      Setup WNS     Setup TNS    Hold WNS      Hold TNS
@@ -394,8 +397,9 @@ register of one stage into the lanes of the next), ``lmg_rx_unpack`` (321.5 ps, 
 reorder RAM output) and ``lmg_rx_buffer`` (326.0 ps). The tile holds 424 macros (136
 ``fakeram7_256x256`` and 288 ``fakeram7_64x256``). The first pass gave 66.7 ps at WC. The BC
 hold figure is before clock tree synthesis and hold repair, and is given for information only.
-The whole run, with every leaf synthesized again, took 157 minutes on a machine shared
-with CI and other flow runs.
+The whole run, with every leaf synthesized again, took 139 minutes (157 minutes for the run on
+``a91b104``) on a machine shared with CI, layouts and other flow runs, and its largest process
+peaked at 9.2 GB.
 
 The run below is the earlier one. The first pass of ``make synth`` gave -405.7 ps setup (TNS -2,570.2 ps) at WC, in 79 s at
 3.5 GB. Every one of the 17 leaves has slow inputs, so every leaf gets a second model. The

@@ -135,7 +135,7 @@ build. See `doc/known_issues.rst` for what is not met.
 | Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,524 flits, 181 destroyed) | none (200,232 flits, 181 destroyed, 180 replays, 21 minutes, `make top-run-gbn_1e3 TOP_CFG=sec TOP_ARGS_sec_gbn_1e3=+flits=200000 TOP_TIMEOUT=7200`); `make test` runs 20,000 flits (20,197 flits, 20 destroyed, none) | `make test` (`gbn_1e3`) |
 | Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
 | Reduction results across two error seeds | bit-identical | identical (1,024 results) | identical | `make test` (`red_error_seeds`) |
-| Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | +65.3 ps (TNS 0), hold +48.6 ps; BC setup +719.9 ps, BC hold -1.5 ps before clock tree synthesis (for information); second pass with leaf models; worst path from `ctx_ranks` of `lmg_red_regs` into `written_valid` of `lmg_red_ctx_table`; 424 macros; measured before the aligned flag check of the lane lock and the in-order parameter of `lmg_rx_order`; see `doc/synthesis.rst` | not measured | `make synth` |
+| Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | +65.3 ps (TNS 0), hold +48.6 ps; BC setup +719.9 ps, BC hold -1.5 ps before clock tree synthesis (for information); second pass with leaf models; worst path from `ctx_ranks` of `lmg_red_regs` into `written_valid` of `lmg_red_ctx_table`; 424 macros; measured on commit `aedc5ba`, before the restart acknowledge of training and the residue count of `lmg_red_out`; see `doc/synthesis.rst` | not measured | `make synth` |
 | The same, per unit run alone (worst of `lmg_tx_pack`, `lmg_replay`, `lmg_fec` decoder, `lmg_crc` checker, `lmg_phy_adapt`, `lmg_red_out`, `lmg_rx_order`, `lmg_rx_unpack`, `lmg_regs`, `lmg_apb_bridge`) | at least 0 ps | 56.0 ps (`lmg_rx_order` with `Sec` at 0, TNS 0, from the input `rx_flit` into the NAK frontier), met; `lmg_tx_pack` 102.2 ps; the others 229.3 ps or more (`lmg_replay` 319.9 ps), see `doc/synthesis.rst` | -49.0 ps (`lmg_rx_order` with `Sec` at 1, TNS -77.0 ps, from the input `plain_body` into `out_done` of the unpacker), missed; `make synth-lmg_rx_order FLOW_VARIANT=sec VERILOG_TOP_PARAMS="Sec 1"` | `make synth-UNIT` |
 | The same, parts of units too large to run whole (`lmg_red_lane`, `lmg_red_stage`, `lmg_sec_aes_pipe`, `lmg_sec_ghash`) | at least 0 ps | -19.9 ps (`lmg_red_stage`, TNS -73.6 ps, from an input with the 30% input delay), missed; `lmg_red_lane` 274.6 ps | 330.8 ps (`lmg_sec_aes_pipe`), 878.6 ps (`lmg_sec_ghash`) | `make synth-UNIT` |
 | The same, `lmg_red_ctx`, `lmg_red_gate`, `lmg_red_alu` and `lmg_sec` | at least 0 ps | `lmg_red_alu` bottom-up -94.4 ps (TNS -16,204.8 ps, `make synth-bottom-up-lmg_red_alu`, before the carry select), missed; `lmg_red_ctx` at 256 contexts not finished (stopped after 44 minutes in ABC on its second run), at 16 contexts 173.3 ps (TNS 0, hold 76.1 ps, BC setup 841.3 ps, `make synth-lmg_red_ctx FLOW_VARIANT=small VERILOG_TOP_PARAMS="Cfg lmg_pkg::LmgCfgSmall"`), `lmg_red_gate` alone synthesized but its timing did not finish, see `doc/synthesis.rst` | `lmg_sec` bottom-up +307.5 ps (TNS 0), met, on a path from the input `stage_valid` to the output `stage_ready`; hold +71.7 ps; BC setup +583.3 ps; 3,132,997 cells, 14 macros (`fakeram7_64x256`), see `doc/synthesis.rst` | `make synth-UNIT`; `lmg_sec`: `make synth-models-lmg_sec` |
