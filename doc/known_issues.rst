@@ -119,7 +119,8 @@ Features not built yet
   hold at both corners. ``lmg_phy_adapt``, ``lmg_replay`` and the ``lmg_fec`` decoder miss
   hold (the entry above). The layouts of ``lmg_crc`` and its checker were ended by signal 9 in
   detailed routing, at 4.5 GB and at 13.6 GB, while other jobs shared the 24 GB machine.
-  ``lmg_rx_unpack`` has not been laid out, and ``lmg_regs`` is in progress.
+  ``lmg_rx_unpack`` has not been laid out. The first layout of ``lmg_regs`` was stopped in
+  detailed routing at 8.2 GB, to keep memory for other jobs.
   ``lmg_red_out`` needs a 170 um die for its 5,452 pins and 5,636 hold buffers, about a fifth
   of its cells, because it is laid out alone (see the synthesis document, section Layout
   results).

@@ -999,6 +999,8 @@ Unit (make target)                                Stopped in           Reason
                                                                        repair stopped at the stock limit with 9,785 buffers, at
                                                                        -33.2 ps (RSZ-0060). A limit of 50 % is set in
                                                                        ``syn/config.mk`` and has not been run
+``lmg_regs`` (``make pnr-lmg_regs``)              Detailed routing     Stopped at 8.2 GB in the first iteration, with the
+                                                                       machine short of memory, to keep it for other jobs
 ``lmg_rx_unpack`` (``make pnr-lmg_rx_unpack``)    Not started          The layouts run one at a time and this one had not started
 ================================================= ==================== ==========================================================
 
