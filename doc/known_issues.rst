@@ -300,15 +300,15 @@ Weaknesses found by reasoning or probes
   ``lmg_red_lane`` exists for this reason. The ports (``lmg_port``, eight instances in the
   top-level testbench) take type parameters, so they are kept out of line as one class
   (``no_inline``) instead, which compiles their C++ once.
-* ``make ci`` has not been timed on two cores. The last run took 29.5 minutes and 180 minutes of
-  processor time on eight cores, beside a whole-tile synthesis, so a two-core run should take
-  about 90 minutes, close to the 120-minute limit of CI. The mutant
+* ``make ci`` has not been timed on two cores. The last run took 47.2 minutes and 200 minutes
+  of processor time on eight cores, beside a whole-tile synthesis, layouts and gate-level runs,
+  so a two-core run should take about 100 minutes, close to the 120-minute limit of CI. The mutant
   rows of the reduction engine and the security unit, which compile a testbench per row, and the
   top-level tests with coverage take most of it. The last object of the security testbench, the
   constructor code of the reduction engine (one 7.4 MB file), compiles alone for several
   minutes, and Verilator's ``--output-split-cfuncs`` has not been tried on it.
 * The mutant stage takes four times the processor time it took with the first 30 rows: all 52
-  rows took 605 seconds and 1,707 seconds of processor time in the last CI run, mostly in
+  rows took 727 seconds and 1,976 seconds of processor time in the last CI run, mostly in
   compiling the reduction engine's and the security unit's testbenches once per row.
 * The rows of the security unit were run against its unit test only, not against the
   top-level tests of the security build.
