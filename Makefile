@@ -308,9 +308,12 @@ $(foreach d,$(SYN_BOTTOM_UP),$(eval $(call models_rule,$(d))))
 pnr: $(foreach u,$(PNR_UNITS),pnr-$(call leaf_name,$(u)))
 pnr_run = $(ORFS) DESIGN_NAME=$(call leaf_module,$(1)) FLOW_VARIANT=$(call leaf_variant,$(1)) \
             VERILOG_TOP_PARAMS='$(SYN_PARAMS_$(1))'
+# Remove the database of synthesis, so that the layout reads the constraints with the port
+# reference of this unit
 define pnr_steps
-	$(call pnr_run,$(1)) finish
-	$(call pnr_run,$(1)) LMG_STAGE=final RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run
+	rm -f $(SYN_RESULTS)/$(call leaf_module,$(1))/$(call leaf_variant,$(1))/1_synth.*
+	$(call pnr_run,$(1)) LMG_LAYOUT=1 finish
+	$(call pnr_run,$(1)) LMG_LAYOUT=1 LMG_STAGE=final RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run
 	python3 syn/check_timing.py $(call leaf_module,$(1)) \
 	  $(BUILD)/syn/reports/asap7/$(call leaf_module,$(1))/$(call leaf_variant,$(1))/final_timing.rpt
 endef

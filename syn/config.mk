@@ -89,5 +89,16 @@ export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
 export LMG_HOLD_BUFFER_PERCENT = 100
 endif
 
+# Clock arrival in ps that the core ports of a layout refer to: the earliest clock arrival at a
+# register or macro clock pin of the unit after clock tree synthesis, from the run named beside
+# it. A measurement run gives LMG_PORT_LATENCY=0 on the command line.
+ifeq ($(LMG_LAYOUT),1)
+LMG_UNIT := $(DESIGN_NAME)/$(or $(FLOW_VARIANT),base)
+export LMG_PORT_LATENCY ?= $(LMG_PORT_LATENCY_$(LMG_UNIT))
+ifeq ($(LMG_PORT_LATENCY),)
+$(error no port clock latency is set for the layout of $(LMG_UNIT))
+endif
+endif
+
 # At most three threads, because the whole tile shares the machine with other jobs
 export NUM_CORES ?= 3

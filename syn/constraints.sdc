@@ -11,6 +11,15 @@ set output_min_ps -20
 
 # Clocks
 create_clock -name clk -period $clk_period [get_ports clk]
+
+# Core ports are timed against a virtual clock with the unit's earliest clock arrival after
+# clock tree synthesis as source latency, because in the tile the registers on the far side of
+# these ports hang on the same clock tree. clk gets the same ideal latency, so timing before
+# clock tree synthesis is unchanged, and no output path gains from the reference.
+set port_latency [expr {[info exists ::env(LMG_PORT_LATENCY)] ? $::env(LMG_PORT_LATENCY) : 0}]
+create_clock -name clk_port -period $clk_period
+set_clock_latency -source $port_latency [get_clocks clk_port]
+set_clock_latency $port_latency [get_clocks clk]
 set has_pclk [expr {[llength [get_ports -quiet pclk]] > 0}]
 
 if {$has_pclk} {
@@ -18,7 +27,7 @@ if {$has_pclk} {
 
   # The APB side reaches the core only through lmg_sync handshakes whose data is held
   # stable until acknowledged, so the two clocks are not timed against each other
-  set_clock_groups -asynchronous -group clk -group pclk
+  set_clock_groups -asynchronous -group {clk clk_port} -group pclk
 }
 
 # Sort ports by clock
@@ -44,10 +53,10 @@ foreach port [all_outputs] {
 }
 
 # Core ports
-set_input_delay -clock clk -max [expr {$clk_period * $input_max_share}] $core_inputs
-set_input_delay -clock clk -min [expr {$clk_period * $input_min_share}] $core_inputs
-set_output_delay -clock clk -max [expr {$clk_period * $output_max_share}] $core_outputs
-set_output_delay -clock clk -min $output_min_ps $core_outputs
+set_input_delay -clock clk_port -max [expr {$clk_period * $input_max_share}] $core_inputs
+set_input_delay -clock clk_port -min [expr {$clk_period * $input_min_share}] $core_inputs
+set_output_delay -clock clk_port -max [expr {$clk_period * $output_max_share}] $core_outputs
+set_output_delay -clock clk_port -min $output_min_ps $core_outputs
 
 # APB ports
 if {[llength $apb_inputs] > 0} {
