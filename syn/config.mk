@@ -92,6 +92,10 @@ endif
 # Clock arrival in ps that the core ports of a layout refer to: the earliest clock arrival at a
 # register or macro clock pin of the unit after clock tree synthesis, from the run named beside
 # it. A measurement run gives LMG_PORT_LATENCY=0 on the command line.
+
+# lmg_replay: 276.1 ps at BC (403.4 ps at WC), at a RAM macro, measured on commit e41a2d1
+LMG_PORT_LATENCY_lmg_replay/base = 276
+
 ifeq ($(LMG_LAYOUT),1)
 LMG_UNIT := $(DESIGN_NAME)/$(or $(FLOW_VARIANT),base)
 export LMG_PORT_LATENCY ?= $(LMG_PORT_LATENCY_$(LMG_UNIT))
