@@ -16,7 +16,16 @@ Missed targets and failing tests
   ``top - release`` at 165.8 flits on average and the sender was window-full for 1,031 cycles,
   against 45.5 flits and 183 cycles now. In the link and default builds goodput at 1e-2 is
   96.8% on mixed VCs and 99.2% on one VC (``make top-run-goodput CFG=link`` and
-  ``CFG=default``, seed 1). The test prints where the cycles of each window go.
+  ``CFG=default``, seed 1). Error-free goodput is 7.00 granules per cycle on one VC and 6.58
+  on mixed VCs in the default build, and 6.50 and 6.40 in the security build. The test prints
+  where the cycles of each window go.
+* In the link and security builds ``make test`` runs ``gbn_1e3`` over 20,000 flits, which
+  checks function but not the figure. In the security build that run sent 20,197 flits, of
+  which the channel destroyed 20, and started no go-back-N pass. Over 200,000 flits (``make
+  top-run-gbn_1e3 TOP_CFG=sec TOP_ARGS_sec_gbn_1e3=+flits=200000 TOP_TIMEOUT=7200``, seed 1)
+  the security build sent 200,232 flits with 181 destroyed and 180 replays, and started no
+  go-back-N pass, which meets the target. That run took 21 minutes. The default build runs the
+  full length in ``make test`` (200,524 flits, 181 destroyed, no go-back-N pass).
 * ``lmg_red_stage`` misses setup at the slow corner by 19.9 ps after synthesis (TNS -73.6 ps,
   ``make synth-lmg_red_stage``), on paths from the input ``tag_in`` through its fan-out to the
   32 lanes into the first stage of the integer lane. That is the figure of the second attempt,

@@ -207,7 +207,8 @@ at 19 cycles (``make test``, top test ``nak_latency``).
 synthesized once and placed 96 times, and the glue is the operand and result selection of the
 three stages. The run took under 6 minutes. Yosys peaked at 0.27 GB, reading the joined
 netlist into the database at 2.0 GB, and the timing step at 3.9 GB (the largest process,
-sampled every 3 seconds).
+sampled every 3 seconds). The run predates the carry select of the integer lane (see
+``lmg_red_stage`` under Results).
 
 =============================== ======= ========== ========== ========== ==========
 ``lmg_red_alu`` run             Cells   Area (um2) Setup WC   TNS WC     Setup BC
@@ -603,6 +604,7 @@ Item                 Value
 ==================== ================================================================
 ``clk``              2,083 ps (480 MHz)
 ``pclk``             5,000 ps (200 MHz), present in ``lmg_tile`` only
+``clk_port``         2,083 ps, virtual, the reference of the core port delays
 Input delay          30 % of the period (maximum), 5 % (minimum)
 Output delay         30 % of the period (maximum), -20 ps (minimum, a 20 ps hold
                      time outside)
@@ -611,14 +613,39 @@ Output load          4 fF
 ==================== ================================================================
 
 APB ports (``apb_req``, ``apb_rsp`` and ``presetn``) are timed against ``pclk``, every other
-port against ``clk``. The requirements give no APB clock, so 200 MHz is an assumption that
+port against ``clk_port``. The requirements give no APB clock, so 200 MHz is an assumption that
 you can change at the top of the constraints.
+
+``clk_port`` has the period of ``clk`` and, as source latency, the earliest clock arrival at a
+register or macro clock pin of the unit after clock tree synthesis. In a layout of a unit alone
+the ports therefore see the clock as the registers of the tile on the same tree would. No
+output path gains from this reference, because every sink of the unit is clocked at that
+arrival or later. ``clk`` gets the same value as ideal latency, so timing before clock tree
+synthesis is unchanged. The port delays stay at 30 % and 5 % of the period in and at 30 % of
+the period and -20 ps out. The layouts under Layout results were made before this reference,
+with the core port delays against ``clk`` with no latency.
+
+The latency is set per unit in ``syn/config.mk``, in picoseconds, as
+``LMG_PORT_LATENCY_MODULE/VARIANT`` (``LMG_PORT_LATENCY_lmg_fec/decode`` for the ``lmg_fec``
+decoder, the variant ``base`` for a unit without one). A layout of a unit without a value
+stops with an error. You take the value from a run of the same unit that stops after clock
+tree synthesis without timing repair, and read the earliest arrival with
+``report_clock_latency`` in OpenROAD on the clock tree database of that run. For the
+``lmg_fec`` decoder the run is, from the root of the repository::
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk DESIGN_NAME=lmg_fec \
+     FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1" \
+     LMG_LAYOUT=1 LMG_PORT_LATENCY=0 SKIP_CTS_REPAIR_TIMING=1 cts
+
+``make synth`` and the leaf timing models leave the latency at 0, because there the tile is
+timed as a whole. ``make pnr`` removes the synthesis database of a unit (``1_synth.*``) before
+each layout, so that the flow reads the constraints again with the unit's value.
 
 The constraints have two exceptions, and both apply to the tile only:
 
-- ``clk`` and ``pclk`` are asynchronous clock groups. The only crossing is the APB bridge,
-  whose request and acknowledge pass through ``lmg_sync`` and whose data is held stable
-  until it is acknowledged.
+- ``clk`` (with ``clk_port``) and ``pclk`` are asynchronous clock groups. The only crossing
+  is the APB bridge, whose request and acknowledge pass through ``lmg_sync`` and whose data is
+  held stable until it is acknowledged.
 - ``rst_n`` and ``presetn`` are false paths. They assert reset directly, but release comes
   from the second flop of ``lmg_reset_sync``, which is timed on its own clock.
 
@@ -698,7 +725,11 @@ The decoder and checker were run with ``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="
 ``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"``, and ``lmg_red_ctx`` with
 ``FLOW_VARIANT=small VERILOG_TOP_PARAMS="Cfg lmg_pkg::LmgCfgSmall"``. The hierarchical
 ``lmg_replay`` row keeps ``lmg_replay_nak_queue`` as a module, as ``make synth`` does in the
-tile.
+tile. ``lmg_red_ctx`` at 16 contexts has 76.1 ps of hold slack at WC.
+
+The ``lmg_tx_pack`` row was measured before the transmit gearbox began to load only an empty
+flit register. Run alone after that change, the unit meets setup at WC by 102.2 ps, on a path
+from the input ``ack_point`` into the credit check.
 
 =============================== ===============================================================
 Unit                            Worst setup path at WC

@@ -120,25 +120,27 @@ The run has not been timed on a two-core machine. Its processor time divided by 
 
 ## Measured results
 
-Targets are those of the requirements. Figures come from the top-level tests of `make test`
-(two tiles back to back, channel delay 16 cycles each way, seed 1). The first figure column
-is the default build (the link build gives the same link figures), the second the security
-build. See `doc/known_issues.rst` for what is not met.
+Targets are those of the requirements. Link figures come from the top-level tests (two tiles
+back to back, channel delay 16 cycles each way, seed 1), run by `make test` unless the row says
+otherwise. The first figure column is the default build (the link build gives the same link
+figures), the second the security build. The runs behind the synthesis, layout and gate-level
+rows, with their paths, cell counts and commits, are described in `doc/synthesis.rst`. See
+`doc/known_issues.rst` for what is not met and for the runs outside `make test`.
 
 | Figure | Target | Measured | Measured, security build | Make target (test) |
 | --- | --- | --- | --- | --- |
 | Transmit latency, first `s_axis` beat to first lane word | at most 14 cycles | 10 to 11 cycles | 12 to 13 cycles | `make test` (`latency`) |
 | Receive latency, first lane word to first `m_axis` beat | at most 22 cycles | 15 to 19 cycles | 16 to 20 cycles | `make test` (`latency`) |
 | NAK received to first lane word of the replay | at most 24 cycles | 19 cycles | 19 cycles | `make test` (`nak_latency`) |
-| Goodput at a post-FEC flit error rate of 1e-2, one VC | at least 95% of error-free | 99.2% (7.00 granules per cycle error-free) | 99.1% (6.50 granules per cycle error-free, `make top-run-goodput TOP_CFG=sec TOP_ARGS_sec_goodput=+window=20000`); `make test` uses windows too short for the figure | `make test` (`goodput`, 5,000-cycle windows in the security build) |
-| Goodput at a post-FEC flit error rate of 1e-2, mixed VCs | at least 95% of error-free | 96.8% (6.58 granules per cycle error-free) | 96.7% (6.40 granules per cycle error-free, `make top-run-goodput TOP_CFG=sec TOP_ARGS_sec_goodput=+window=20000`); `make test` uses windows too short for the figure | `make test` (`goodput`, 5,000-cycle windows in the security build) |
-| Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,524 flits, 181 destroyed) | none (200,232 flits, 181 destroyed, 180 replays, 21 minutes, `make top-run-gbn_1e3 TOP_CFG=sec TOP_ARGS_sec_gbn_1e3=+flits=200000 TOP_TIMEOUT=7200`); `make test` runs 20,000 flits (20,197 flits, 20 destroyed, none) | `make test` (`gbn_1e3`) |
+| Goodput at a post-FEC flit error rate of 1e-2, one VC | at least 95% of error-free | 99.2% | 99.1% (20,000-cycle windows, outside `make test`) | `make test` (`goodput`) |
+| Goodput at a post-FEC flit error rate of 1e-2, mixed VCs | at least 95% of error-free | 96.8% | 96.7% (20,000-cycle windows, outside `make test`) | `make test` (`goodput`) |
+| Go-back-N passes at 1e-3 over 200,000 flits | none | none (200,524 flits) | none (200,232 flits, outside `make test`) | `make test` (`gbn_1e3`) |
 | Reduction, four ports of BF16 at one contribution per flit | no backpressure on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | 0.500 chunks per cycle, no stall on VC 2 | `make test` (`red_throughput`) |
 | Reduction results across two error seeds | bit-identical | identical (1,024 results) | identical | `make test` (`red_error_seeds`) |
-| Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | +65.3 ps (TNS 0), hold +48.6 ps; BC setup +719.9 ps, BC hold -1.5 ps before clock tree synthesis (for information); second pass with leaf models; worst path from `ctx_ranks` of `lmg_red_regs` into `written_valid` of `lmg_red_ctx_table`; 424 macros; measured on commit `aedc5ba`, before the restart acknowledge of training and the residue count of `lmg_red_out`; see `doc/synthesis.rst` | not measured | `make synth` |
-| The same, per unit run alone (worst of `lmg_tx_pack`, `lmg_replay`, `lmg_fec` decoder, `lmg_crc` checker, `lmg_phy_adapt`, `lmg_red_out`, `lmg_rx_order`, `lmg_rx_unpack`, `lmg_regs`, `lmg_apb_bridge`) | at least 0 ps | 56.0 ps (`lmg_rx_order` with `Sec` at 0, TNS 0, from the input `rx_flit` into the NAK frontier), met; `lmg_tx_pack` 102.2 ps; the others 229.3 ps or more (`lmg_replay` 319.9 ps), see `doc/synthesis.rst` | -49.0 ps (`lmg_rx_order` with `Sec` at 1, TNS -77.0 ps, from the input `plain_body` into `out_done` of the unpacker), missed; `make synth-lmg_rx_order FLOW_VARIANT=sec VERILOG_TOP_PARAMS="Sec 1"` | `make synth-UNIT` |
-| The same, parts of units too large to run whole (`lmg_red_lane`, `lmg_red_stage`, `lmg_sec_aes_pipe`, `lmg_sec_ghash`) | at least 0 ps | -19.9 ps (`lmg_red_stage`, TNS -73.6 ps, from an input with the 30% input delay), missed; `lmg_red_lane` 274.6 ps | 330.8 ps (`lmg_sec_aes_pipe`), 878.6 ps (`lmg_sec_ghash`) | `make synth-UNIT` |
-| The same, `lmg_red_ctx`, `lmg_red_gate`, `lmg_red_alu` and `lmg_sec` | at least 0 ps | `lmg_red_alu` bottom-up -94.4 ps (TNS -16,204.8 ps, `make synth-bottom-up-lmg_red_alu`, before the carry select), missed; `lmg_red_ctx` at 256 contexts not finished (stopped after 44 minutes in ABC on its second run), at 16 contexts 173.3 ps (TNS 0, hold 76.1 ps, BC setup 841.3 ps, `make synth-lmg_red_ctx FLOW_VARIANT=small VERILOG_TOP_PARAMS="Cfg lmg_pkg::LmgCfgSmall"`), `lmg_red_gate` alone synthesized but its timing did not finish, see `doc/synthesis.rst` | `lmg_sec` bottom-up +307.5 ps (TNS 0), met, on a path from the input `stage_valid` to the output `stage_ready`; hold +71.7 ps; BC setup +583.3 ps; 3,132,997 cells, 14 macros (`fakeram7_64x256`), see `doc/synthesis.rst` | `make synth-UNIT`; `lmg_sec`: `make synth-models-lmg_sec` |
-| Layout at 480 MHz, ASAP7, after clock tree synthesis and routing: every net routed, no router DRC violation, setup and hold at least 0 ps at WC and BC | pass per unit | met by `lmg_lsm` (setup 609.9 ps WC, 782.0 ps BC; hold 3.0 ps WC, 30.1 ps BC), `lmg_red_lane` (213.2, 905.6; 19.9, 30.2), the `lmg_fec` encoder (920.2, 1,184.7; 26.0, 42.3), `lmg_red_out` (253.5, 667.2; 5.1, 26.2, on a 170 um die for its 5,452 pins, with 5,636 hold buffers) and `lmg_apb_bridge` (1,144.4, 1,313.8; 50.2, 29.3), each with every net routed and 0 router DRC; missed: `lmg_phy_adapt` met hold with 32,777 buffers and then failed detailed placement (DPL-0036), `lmg_replay` stopped in clock tree synthesis at the hold buffer limit (worst hold -419.6 ps on its RAM write data pins), the `lmg_fec` decoder the same (-33.2 ps left), `lmg_crc` and its checker were ended by signal 9 in detailed routing (4.5 and 13.6 GB); `lmg_regs` was stopped in detailed routing to free memory and `lmg_rx_unpack` has not been laid out; units too large to lay out here: `lmg_tx_pack`, `lmg_rx_order`, `lmg_sec`, `lmg_red_ctx` at 256 contexts and at 16 contexts (245,256 cells after `make synth-lmg_red_ctx FLOW_VARIANT=small VERILOG_TOP_PARAMS="Cfg lmg_pkg::LmgCfgSmall"`); see `doc/synthesis.rst` (Layout results) | not run | `make pnr-UNIT` |
-| Synthesized netlist in Icarus, from X: every control output known after reset, and one test | pass | every unit of `make gatesim` passes on commit `f4abf62`: `lmg_lsm`, `lmg_phy_adapt`, `lmg_crc` and its checker, `lmg_fec` encoder and decoder, `lmg_replay`, `lmg_red_out`, `lmg_red_lane`, `lmg_rx_unpack`, `lmg_regs`, `lmg_apb_bridge` and `lmg_red_ctx` at 16 contexts; `lmg_red_out` again after its residue count changed (`make gatesim-lmg_red_out`); see `doc/synthesis.rst`; no top-level test, the tile is too large for Icarus | not run | `make gatesim` |
-| Top-level tests `smoke` and `burst12` with the netlists of `lmg_lsm`, `lmg_phy_adapt`, `lmg_crc` (both), `lmg_fec` (both) and `lmg_replay` in port 0 of tile A, in Verilator with the cells expanded from their Liberty functions | pass | pass on commit `f4abf62` of main, which has the restart acknowledge of training, 12 minutes in all; on `aedc5ba` both logs were the same as on the RTL, build 28.5 min at a 10.7 GB peak on a loaded machine (see the synthesis document, section Gate-level simulation) | not run | `make gatesim-top` |
+| Setup slack after synthesis at 480 MHz, ASAP7 slow corner, whole tile | at least 0 ps | +65.3 ps, measured before the restart acknowledge and the residue count of `lmg_red_out` | not measured | `make synth` |
+| The same, unit-alone figure, worst unit | at least 0 ps | 56.0 ps (`lmg_rx_order`), met | -49.0 ps (`lmg_rx_order` with `Sec` at 1), missed | `make synth-UNIT` |
+| The same, unit-alone figure, parts of units too large to run whole | at least 0 ps | -19.9 ps (`lmg_red_stage`), missed | 330.8 ps (`lmg_sec_aes_pipe`) | `make synth-UNIT` |
+| The same, unit-alone figure, `lmg_red_ctx`, `lmg_red_gate`, `lmg_red_alu` and `lmg_sec` | at least 0 ps | -94.4 ps (`lmg_red_alu`, before the carry select), missed; `lmg_red_ctx` at 256 contexts and `lmg_red_gate` not timed | +307.5 ps (`lmg_sec`), met | `make synth-bottom-up-lmg_red_alu`, `make synth-models-lmg_sec` |
+| Unit-alone layout at 480 MHz: every net routed, no router DRC violation, setup and hold at least 0 ps at WC and BC | pass per unit | pass for `lmg_lsm`, `lmg_red_lane`, the `lmg_fec` encoder, `lmg_red_out` and `lmg_apb_bridge`; the other units missed or were not laid out | not run | `make pnr-UNIT` |
+| Unit-alone synthesized netlist in Icarus, from X: every control output known after reset, and one test | pass | pass for every unit of `make gatesim` | not run | `make gatesim` |
+| Top-level tests `smoke` and `burst12` with the netlists of seven units in port 0 of tile A, in Verilator | pass | pass | not run | `make gatesim-top` |
