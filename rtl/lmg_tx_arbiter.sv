@@ -120,24 +120,23 @@ module lmg_tx_arbiter
       end
     end else if (busy_q) begin
       if (head_valid[current_q]) begin
-        if (head[current_q].som || head[current_q].cut) begin
-          // Pass the cut on to the gearbox as a marker without granules
+        if (head[current_q].som) begin
+          // Close the message with a marker when the next one starts on its VC
           if (slot_free) begin
-            pop[current_q] = head[current_q].cut;
-            load           = 1'b1;
-            close          = 1'b1;
-            busy_d         = 1'b0;
+            load   = 1'b1;
+            close  = 1'b1;
+            busy_d = 1'b0;
           end
         end else if (slot_free) begin
           pop[current_q] = 1'b1;
           load           = 1'b1;
-          busy_d         = !head[current_q].eom;
+          busy_d         = !(head[current_q].eom || head[current_q].cut);
         end
       end
     end else if (slot_free && granted) begin
       pop[grant] = 1'b1;
       load       = 1'b1;
-      busy_d     = !head[grant].eom;
+      busy_d     = !(head[grant].eom || head[grant].cut);
       current_d  = grant;
     end
   end
@@ -212,7 +211,14 @@ module lmg_tx_arbiter
     @(posedge clk) disable iff (!rst_n) close |-> (busy_q && !discard_q && !reinit);
   endproperty
   property p_marker_empty;
-    @(posedge clk) disable iff (!rst_n) (beat_valid && beat.cut) |-> (beat.count == '0 && !beat.som);
+    @(posedge clk) disable iff (!rst_n) (beat_valid && beat.cut) |-> (!beat.som && !beat.eom);
+  endproperty
+  property p_cut_whole_or_empty;
+    @(posedge clk) disable iff (!rst_n)
+      (beat_valid && beat.cut) |-> (beat.count == '0 || beat.count == CountBits'(BeatGranules));
+  endproperty
+  property p_cut_ends_message;
+    @(posedge clk) disable iff (!rst_n) (load && selected_beat.cut && !reinit) |=> !busy_q;
   endproperty
   a_start_with_credit :
   assert property (p_start_with_credit);
@@ -220,6 +226,10 @@ module lmg_tx_arbiter
   assert property (p_close_only_busy);
   a_marker_empty :
   assert property (p_marker_empty);
+  a_cut_whole_or_empty :
+  assert property (p_cut_whole_or_empty);
+  a_cut_ends_message :
+  assert property (p_cut_ends_message);
   for (genvar s = 0; s < NumSources; s++) begin : g_assert
     a_pop_valid :
     assert property (@(posedge clk) disable iff (!rst_n) pop[s] |-> head_valid[s]);

@@ -87,7 +87,7 @@ module lmg_tx_gearbox
   end
   assign remain = level_q - LevelBits'(take);
 
-  // Take a beat only when all of it fits, and a cut marker only when no other cut waits
+  // Take a beat only when all of it fits, and a cut beat only when no other cut waits
   assign marker = beat_valid && beat.cut;
   assign absorb = beat_valid && !reinit && (32'(remain) + 32'(beat.count) <= StoreGranules)
                   && !(beat.cut && cut_q);
@@ -189,7 +189,7 @@ module lmg_tx_gearbox
     end else if (absorb && marker) begin
       cut_q     <= 1'b1;
       cut_vc_q  <= beat.vc;
-      cut_pos_q <= remain;
+      cut_pos_q <= remain + LevelBits'(beat.count);
     end else if (mark) begin
       cut_q <= 1'b0;
     end else if (cut_q) begin
@@ -261,6 +261,10 @@ module lmg_tx_gearbox
   property p_marker_waits;
     @(posedge clk) disable iff (!rst_n) (marker && cut_q) |-> !absorb;
   endproperty
+  property p_cut_behind_granules;
+    @(posedge clk) disable iff (!rst_n)
+      (absorb && marker && beat.count != '0) |=> (cut_q && cut_pos_q != '0);
+  endproperty
   a_flit_held :
   assert property (p_flit_held);
   a_window :
@@ -275,6 +279,8 @@ module lmg_tx_gearbox
   assert property (p_cut_ends_open_message);
   a_marker_waits :
   assert property (p_marker_waits);
+  a_cut_behind_granules :
+  assert property (p_cut_behind_granules);
   a_empty_after_take :
   assert property (p_empty_after_take);
   if (Sec) begin : g_tag_check

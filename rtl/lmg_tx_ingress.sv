@@ -25,8 +25,8 @@ module lmg_tx_ingress
   localparam logic [LevelBits-1:0] StartLevel = LevelBits'(QueueBeats - MsgBeats);
   localparam logic [BeatIndexBits-1:0] LastBeat = BeatIndexBits'(MsgBeats - 1);
 
-  // Open: a message is being written. Full: it reached 32 granules before TLAST.
-  // Excess: its beats past 32 granules are dropped up to TLAST.
+  // Open: a message is being written. Full: its 32nd granule came without TLAST and it was cut.
+  // Excess: the beats after a cut at 32 granules are dropped up to TLAST.
   typedef enum logic [1:0] {
     StreamIdle,
     StreamOpen,
@@ -116,8 +116,8 @@ module lmg_tx_ingress
 
     data_beat.vc    = start ? beat_vc : open_vc_q;
     data_beat.som   = start;
-    data_beat.eom   = s_axis_req.tlast || (!start && beats_q == LastBeat);
-    data_beat.cut   = 1'b0;
+    data_beat.eom   = s_axis_req.tlast;
+    data_beat.cut   = !start && !s_axis_req.tlast && (beats_q == LastBeat);
     data_beat.count = beat_count;
     data_beat.data  = s_axis_req.tdata;
 
@@ -126,10 +126,11 @@ module lmg_tx_ingress
     cut_beat.cut    = 1'b1;
 
     // A start beat ends the open message as soon as it is offered. Waiting for TREADY instead
-    // could deadlock, because its queue may drain only once the open message is closed.
-    if (s_axis_req.tvalid && start && stream_q == StreamOpen) begin
+    // could deadlock, because its queue may drain only once the open message is closed. A
+    // message cut at 32 granules is already closed, so the start beat is only counted.
+    if (s_axis_req.tvalid && start && (stream_q == StreamOpen || stream_q == StreamFull)) begin
       framing_event = 1'b1;
-      push_cut      = (open_vc_q != beat_vc);
+      push_cut      = (stream_q == StreamOpen) && (open_vc_q != beat_vc);
       stream_d      = StreamIdle;
     end
 
@@ -237,12 +238,30 @@ module lmg_tx_ingress
   property p_no_ready_in_reset;
     @(posedge clk) !active_q |-> (!s_axis_rsp.tready && s_vc_ready == '0);
   endproperty
+  property p_cut_at_limit;
+    @(posedge clk) disable iff (!rst_n)
+      (push_data && !start && beats_q == LastBeat) |-> (data_beat.eom != data_beat.cut);
+  endproperty
+  property p_cut_only_at_limit;
+    @(posedge clk) disable iff (!rst_n)
+      (push_data && data_beat.cut) |-> (!start && !data_beat.eom && beats_q == LastBeat
+                                        && data_beat.count == CountBits'(BeatGranules));
+  endproperty
+  property p_data_only_open;
+    @(posedge clk) disable iff (!rst_n) (push_data && !start) |-> (stream_q == StreamOpen);
+  endproperty
   a_promise_kept :
   assert property (p_promise_kept);
   a_reservation_fits :
   assert property (p_reservation_fits);
   a_no_ready_in_reset :
   assert property (p_no_ready_in_reset);
+  a_cut_at_limit :
+  assert property (p_cut_at_limit);
+  a_cut_only_at_limit :
+  assert property (p_cut_only_at_limit);
+  a_data_only_open :
+  assert property (p_data_only_open);
   for (genvar v = 0; v < NumVcs; v++) begin : g_assert
     a_ready_means_room :
     assert property (

@@ -16,7 +16,8 @@ package lmg_tx_pkg;
   localparam int unsigned StartCredit = MaxMsgGranules;
   localparam int unsigned WeightBits = 4;
 
-  // Queued beat; a cut entry carries no granule and closes its message without an end mark
+  // Queued beat. A cut entry closes its message without an end mark after its granules, which
+  // are none for a framing cut and a whole beat for a cut at 32 granules.
   typedef struct packed {
     lmg_vc_e                                  vc;
     logic                                     som;

@@ -36,6 +36,8 @@ module tb_tx_pack;
     int       vc;
     int       source;
     longint   start_cycle;
+    int       first_slot;
+    int       granule_seq [$];
   endclass
 
   // Design under test
@@ -124,6 +126,8 @@ module tb_tx_pack;
   int     over_count = 0;
   int     framing_count = 0;
   int     cut_count = 0;
+  int     limit_cut_count = 0;
+  int     tail_dropped = 0;
   int     lost_seen = 0;
   int     lost_skipped = 0;
 
@@ -133,6 +137,9 @@ module tb_tx_pack;
   int     rx_last_seq = 0;
   int     mark_same = 0;
   int     mark_next = 0;
+  int     whole_limit_seen = 0;
+  int     cut_limit_seen = 0;
+  int     crossing_seen = 0;
   longint rx_offer = 0;
   int     expected_seq = 0;
   bit     offer_seen = 0;
@@ -262,14 +269,20 @@ module tb_tx_pack;
           if (s_axis_req.tlast) begin
             in_state = InIdle;
           end else if (in_msg.data.size() >= MsgLimit) begin
+            // The 32nd granule without TLAST cuts the message at once
+            in_msg.cut = 1;
+            cut_count++;
+            limit_cut_count++;
             in_state = InFull;
           end
         end
         InFull: begin
           over_due = 1;
+          tail_dropped++;
           in_state = s_axis_req.tlast ? InIdle : InExcess;
         end
         InExcess: begin
+          tail_dropped++;
           if (s_axis_req.tlast) begin
             in_state = InIdle;
           end
@@ -405,6 +418,7 @@ module tb_tx_pack;
         end
         rx_msg = new;
         rx_msg.vc = int'(desc.vc);
+        rx_msg.first_slot = k;
         rx_offer = offer_cycle;
         rx_open = 1;
       end else if (!rx_open) begin
@@ -413,8 +427,13 @@ module tb_tx_pack;
         fail($sformatf("slot %0d changes VC inside a message", k));
       end
       rx_msg.data.push_back(flit.body.slots[k]);
+      rx_msg.granule_seq.push_back(int'(flit.seq));
       rx_last_seq = int'(flit.seq);
+      if (rx_msg.data.size() > MsgLimit) begin
+        fail($sformatf("VC %0d message longer than %0d granules", rx_msg.vc, MsgLimit));
+      end
       if (desc.eom) begin
+        whole_limit_seen += int'(rx_msg.data.size() == MsgLimit);
         finish_message(rx_msg, 0);
         rx_open = 0;
       end
@@ -433,6 +452,15 @@ module tb_tx_pack;
           default: fail($sformatf("cut mark %0d flits after the last granule",
                                   (int'(flit.seq) - rx_last_seq) & (SeqSpace - 1)));
         endcase
+
+        // Note a cut at 32 granules whose last beat spans two flits after a second-half start
+        if (rx_msg.data.size() == MsgLimit) begin
+          cut_limit_seen++;
+          if (rx_msg.first_slot >= SlotsPerHalf
+              && rx_msg.granule_seq[MsgLimit-BeatGranules] != rx_msg.granule_seq[MsgLimit-1]) begin
+            crossing_seen++;
+          end
+        end
         finish_message(rx_msg, 1);
         rx_open = 0;
       end
@@ -521,11 +549,15 @@ module tb_tx_pack;
           && in_promised && !s_axis_rsp.tready) begin
         fail("TREADY dropped inside a promised message");
       end
-      // An offered start beat ends the open message, taken or not
-      if (s_axis_req.tvalid && s_axis_req.tuser[TuserStart] && in_state == InOpen) begin
-        in_msg.cut  = 1;
+      // An offered start beat ends the open message, taken or not, and is counted also right
+      // after a cut at 32 granules
+      if (s_axis_req.tvalid && s_axis_req.tuser[TuserStart]
+          && (in_state == InOpen || in_state == InFull)) begin
+        if (in_state == InOpen) begin
+          in_msg.cut = 1;
+          cut_count++;
+        end
         framing_due = 1;
-        cut_count++;
         in_state = InIdle;
       end
       beat_taken = s_axis_req.tvalid && s_axis_rsp.tready;
@@ -716,6 +748,20 @@ module tb_tx_pack;
     end
   endtask
 
+  // Send beats without the start bit, the last with TLAST
+  task automatic send_tail(input int vc, input int beats);
+    for (int b = 0; b < beats; b++) begin
+      logic [ BeatBits-1:0] data;
+      logic [TuserBits-1:0] user;
+      for (int g = 0; g < BeatGranules; g++) begin
+        data[g*GranuleBits+:GranuleBits] = random_granule();
+      end
+      user = '0;
+      user[1:0] = 2'(vc);
+      send_beat(data, '1, b == beats - 1, user);
+    end
+  endtask
+
   function automatic int pick_vc();
     int vc;
     do begin
@@ -872,6 +918,35 @@ module tb_tx_pack;
 
   task automatic wait_cycles(input int count);
     repeat (count) @(negedge clk);
+  endtask
+
+  // Counts compared by the directed cases at 32 granules: overlength and framing events, cuts
+  // at the 32nd granule and tail beats dropped by the model, and 32-granule messages seen on
+  // the link whole or closed by a cut mark
+  localparam int TallyCount = 6;
+  typedef int tally_t[TallyCount];
+  string tally_names[TallyCount] = '{
+    "overlength", "framing_error", "cuts at 32", "tail beats dropped", "whole at 32", "marked at 32"
+  };
+
+  function automatic tally_t tally();
+    tally_t now;
+    now = '{over_count, framing_count, limit_cut_count, tail_dropped, whole_limit_seen,
+            cut_limit_seen};
+    return now;
+  endfunction
+
+  // Drain the case and compare what changed with what the rule gives
+  task automatic check_case(input string name, input tally_t earlier, input tally_t want);
+    tally_t now;
+    drain(name);
+    now = tally();
+    for (int i = 0; i < TallyCount; i++) begin
+      if (now[i] - earlier[i] != want[i]) begin
+        fail($sformatf("%s: %s changed by %0d, expected %0d", name, tally_names[i],
+                       now[i] - earlier[i], want[i]));
+      end
+    end
   endtask
 
   // Test sequence
@@ -1042,6 +1117,65 @@ module tb_tx_pack;
       end
     end
 
+    // Directed cases at 32 granules on every VC: whole with TLAST, cut then a start beat on
+    // the same VC and on another, cut then two more beats up to TLAST
+    for (int v = 0; v < NumVcs; v++) begin
+      int     other;
+      tally_t earlier;
+      other = (v + 1) % NumVcs;
+      earlier = tally();
+      send_message(v, MsgLimit, 1, 1, 0);
+      check_case($sformatf("VC %0d, 32 granules with TLAST", v), earlier, '{0, 0, 0, 0, 1, 0});
+      earlier = tally();
+      send_message(v, MsgLimit, 1, 0, 0);
+      send_message(v, 5, 1, 1, 0);
+      check_case($sformatf("VC %0d, 32 granules then a start on its VC", v), earlier,
+                 '{0, 1, 1, 0, 0, 1});
+      earlier = tally();
+      send_message(v, MsgLimit, 1, 0, 0);
+      send_message(other, 3, 1, 1, 0);
+      check_case($sformatf("VC %0d, 32 granules then a start on VC %0d", v, other), earlier,
+                 '{0, 1, 1, 0, 0, 1});
+      earlier = tally();
+      send_message(v, MsgLimit, 1, 0, 0);
+      send_tail(v, 2);
+      check_case($sformatf("VC %0d, 32 granules then two beats to TLAST", v), earlier,
+                 '{1, 0, 1, 2, 0, 1});
+    end
+
+    // Cut at 32 granules after a lead message of every length. The link is held while the
+    // messages queue, so the cut message starts at slot lead of the flit after a filler.
+    for (int lead = 1; lead < DataSlots; lead++) begin
+      int     v;
+      int     other;
+      tally_t earlier;
+      v = lead % NumVcs;
+      other = (v + 1) % NumVcs;
+      earlier = tally();
+      down_left = 1 << 30;
+      wait_cycles(2);
+      send_message(other, 1, 1, 1, 0);
+      wait_cycles(6);
+      send_message(other, lead, 1, 1, 0);
+      send_message(v, MsgLimit, 1, 0, 0);
+      wait_cycles(6);
+      down_left = 0;
+      if (lead % 2 == 0) begin
+        send_message(v, 3, 1, 1, 0);
+        check_case($sformatf("lead %0d, VC %0d cut then a start", lead, v), earlier,
+                   '{0, 1, 1, 0, 0, 1});
+      end else begin
+        send_tail(v, 2);
+        check_case($sformatf("lead %0d, VC %0d cut then two beats", lead, v), earlier,
+                   '{1, 0, 1, 2, 0, 1});
+      end
+    end
+    $display("[%0d] cuts at 32 granules with the last beat across flits after a second-half start: %0d",
+             cycle, crossing_seen);
+    if (crossing_seen == 0) begin
+      fail("no cut message at 32 granules had its last beat across a flit boundary");
+    end
+
     // Throughput on one VC at full rate, one flit taken per slot
     reset_stats(1);
     vc_mask = 4'h1;
@@ -1170,6 +1304,8 @@ module tb_tx_pack;
              lat_max[0], rate);
     $display("summary: %0d cut marks in the flit of the last granule, %0d in the next flit",
              mark_same, mark_next);
+    $display("summary: %0d messages cut at 32 granules, %0d whole at 32, %0d tail beats dropped",
+             cut_limit_seen, whole_limit_seen, tail_dropped);
     if (keep_count == 0 || over_count == 0 || framing_count == 0 || cut_count == 0) begin
       fail("a stream rule was never exercised");
     end
