@@ -104,27 +104,42 @@ TUSER Name      Meaning
 ===== ========= =================================================================
 
 TUSER must be constant within a message except for the start bit. TKEEP must be all ones on
-every beat but the last, and on the last beat granule-aligned and contiguous from byte 0. These
-cases are handled as follows on ``s_axis``, each counted in a port counter:
+every beat but the last, and on the last beat granule-aligned and contiguous from byte 0. A
+message must end with TLAST within 32 granules. Other cases are handled as follows on
+``s_axis``, each counted in a port counter:
 
 * A last beat whose TKEEP is not granule-aligned is rounded up to whole granules (``tkeep_error``).
-* A message longer than 32 granules is ended at the 32nd granule and the rest of it, up to
-  TLAST, is dropped (``overlength``). A message is never split into two.
 * A beat with the start bit while a message is still open ends the open message there
-  (``framing_error``). That message is marked cut in a flit (see Flit format), and the
-  receiving tile delivers the granules that it got with the error bit on the last beat. The
-  mark travels at the latest in the data flit that follows the one carrying the last granule
-  of the cut message, so the receiver closes the message when it takes that flit, whatever
-  follows on the VC.
+  (``framing_error``).
+* A message whose 32nd granule arrives without TLAST (a fourth beat without TLAST) is cut
+  after that granule. If the next beat has the start bit, it opens the next message and is
+  counted in ``framing_error``. Otherwise that beat and every further beat up to TLAST are
+  dropped, and the message is counted once in ``overlength``. A start beat among the dropped
+  beats opens the next message and is not counted.
 * A beat without the start bit while no message is open is dropped (``framing_error``). After
   a core reset this removes the tail of a message that the crossbar had started before it.
 
+A message cut by these rules is therefore counted exactly once, in ``framing_error`` or in
+``overlength``. It is marked cut in a flit (see Flit format), and the receiving tile delivers
+the granules that it got, at most 32, with the error bit on the last beat. The mark travels at
+the latest in the data flit that follows the one carrying the last granule of the cut message,
+so the receiver closes the message when it takes that flit, whatever follows on the VC. Only a
+message that ends with TLAST within 32 granules is delivered without the error bit. A message
+is never split into two.
+
+For example, a message of 32 granules whose fourth beat has TLAST is delivered whole. If the
+fourth beat has no TLAST and the next beat starts a message, the 32 granules are delivered with
+the error bit and ``framing_error`` counts one. If two more beats follow, the second with
+TLAST, the 32 granules are delivered with the error bit, the two beats are dropped and
+``overlength`` counts one.
+
 A beat with the start bit closes an open message in the cycle in which it is first offered,
-whether or not TREADY is high then. TREADY is low in the first cycle after a core reset ends,
-and it can depend on the VC and start bit of the offered beat. ``tkeep_error`` counts once per
-rounded beat. On a re-initialization, messages that the transmitter had started to pack are
-dropped and counted in ``lost_message``, while whole messages still waiting in the transmit
-queues are kept (see Re-initialization).
+whether or not TREADY is high then, and is counted in that cycle, also right after a cut at 32
+granules. TREADY is low in the first cycle after a core reset ends, and it can depend on the VC
+and start bit of the offered beat. ``tkeep_error`` counts once per rounded beat. On a
+re-initialization, messages that the transmitter had started to pack are dropped and counted in
+``lost_message``, while whole messages still waiting in the transmit queues are kept (see
+Re-initialization).
 
 ``s_vc_ready[v]`` is high when the transmit queue of VC ``v`` can take a whole 32-granule
 message. A source that starts a message while ``s_vc_ready`` of its VC is high will never see
@@ -931,8 +946,10 @@ i    Counter               Counts
 0    vc2_discard           VC 2 messages discarded at an engine-mode port
 1    lost_message          Messages dropped by a re-initialization, either direction, once
                            per message (see Re-initialization)
-2    framing_error         ``s_axis`` beats dropped or messages cut by the start bit rule
-3    overlength            ``s_axis`` messages cut at 32 granules
+2    framing_error         ``s_axis`` beats dropped without an open message, and start beats
+                           that end an open message or follow a message cut at 32 granules
+3    overlength            ``s_axis`` messages cut at 32 granules whose further beats were
+                           dropped, once per message
 4    tkeep_error           ``s_axis`` last beats rounded up to whole granules
 5    retrain               Retrains
 6    timer_expiry          Replay timer expiries

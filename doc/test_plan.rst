@@ -78,7 +78,8 @@ Reference model
 A message that A's ``s_axis`` port ``p`` accepts on VC ``v`` must come out of B's ``m_axis``
 port ``p`` on VC ``v`` exactly once and in acceptance order. Its expected content is the
 granules driven on ``s_axis`` with the last one rounded up to a whole granule (including the
-bytes that TKEEP left out), cut at 32 granules, or cut at the next start with the error bit.
+bytes that TKEEP left out), or cut at 32 granules or at the next start and then marked with the
+error bit.
 A duplicate, a missing message, or a reordering within one port and VC fails at once, and a
 message still owed at the end fails the test.
 

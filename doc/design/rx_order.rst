@@ -232,8 +232,9 @@ its end and error bits. The framing rules per VC are the following.
   written in an earlier cycle. A mark for a VC with no open message is ignored, and so is a
   mark for VC 2 in engine mode.
 * A message that reaches 32 granules without an end bit is closed there with the error bit.
-  The peer never sends one, and the rule keeps the start of a partial message within two
-  buffer rows of the write pointer.
+  The peer sends one for a message cut at its 32nd granule on ``s_axis``, and the cut mark that
+  follows in the same flit or the next then finds no open message. The rule also keeps the
+  start of a partial message within two buffer rows of the write pointer.
 * A granule without the start bit while no message is open is dropped. Its credit is returned
   at once through the freed count.
 

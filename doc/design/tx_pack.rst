@@ -45,9 +45,10 @@ Port                Dir    Meaning
 ``flit``            out    ``lmg_tx_flit_t`` with valid, sequence and body (key slot 0)
 ``flit_ready``      in     The flit is taken in a cycle with valid and ready high
 ``tkeep_error``     out    Pulse per beat whose TKEEP broke the rules
-``overlength``      out    Pulse per message cut at 32 granules
+``overlength``      out    Pulse per message cut at 32 granules whose further beats are dropped
 ``lost_message``    out    Pulse per message dropped by a re-initialization
-``framing_error``   out    Pulse per stray beat and per message cut by a start beat
+``framing_error``   out    Pulse per stray beat, per message cut by a start beat, and per start
+                           beat right after a cut at 32 granules
 =================== ====== ====================================================================
 
 Every output pulse is registered. TREADY depends combinationally on the TUSER of the offered
@@ -63,9 +64,11 @@ many granules, and the data of the rounded-up granules is sent as it was on TDAT
 
 The ingress tracks one open message for the whole stream and takes its VC from the start beat.
 
-* The fourth beat of a message closes it at 32 granules with an end-of-message mark, even
-  without TLAST. Further beats up to TLAST are dropped, and ``overlength`` pulses once, at the
-  first of them.
+* A fourth beat without TLAST cuts the message after its 32nd granule. The beat is queued
+  with its granules as a cut beat, without an end-of-message mark. A start beat offered next
+  makes ``framing_error`` pulse and opens the next message. Otherwise the beats up to TLAST are
+  dropped, and ``overlength`` pulses once, at the first of them. A start beat among them opens
+  the next message without a pulse.
 * A beat without the start bit while no message is open is dropped and ``framing_error`` pulses.
 * A start beat offered while a message is open ends that message at once, in the cycle in which
   it first appears, whether or not it is taken then. ``framing_error`` pulses. The open message
@@ -122,15 +125,18 @@ register. No path runs from ``flit_ready`` to an output or into the store. Slots
 descriptor is zero. Descriptors carry valid, VC, start and end of message per slot. Messages of
 different VCs can share a flit.
 
-A message cut at ``s_axis`` reaches the arbiter as a cut entry in its queue (another VC
-started) or as a start beat at the head of the queue it is reading (the same VC started). The
-arbiter then stages a cut marker, a beat without granules, and leaves the message. Because
-the arbiter stays on one message until it ends, the last stored granule belongs to the cut
-message, so the gearbox records the cut as a position in its store with the VC. The flit that
-reaches that position takes no granule past it and carries the cut mark (flit bits 118 to
-120). When the last granule had already left the store, the position is 0 and the next flit
-carries only the mark. A second marker waits in the stage register until the first cut has
-been sent, which holds the arbiter for a few cycles at most.
+A message cut at ``s_axis`` reaches the arbiter in one of three forms: a cut beat of eight
+granules (cut at 32 granules), a cut entry without granules in its queue (another VC started),
+or a start beat at the head of the queue it is reading (the same VC started). The arbiter
+passes a cut beat or entry on as it is, and for a start beat it stages a cut marker, a beat
+without granules. In every case it then leaves the message. Because the arbiter stays on one
+message until it ends, the last stored granule belongs to the cut message, so the gearbox
+records the cut as a position in its store, behind the granules of the cut beat, with the VC.
+The flit that reaches that position takes no granule past it and carries the cut mark (flit
+bits 118 to 120). A cut beat places the mark in the flit of its last granule. After a marker,
+when the last granule had already left the store, the position is 0 and the next flit carries
+only the mark. A second cut waits in the stage register until the first cut has been sent,
+which holds the arbiter for a few cycles at most.
 
 Each loaded flit takes the next sequence number, starting at 0. A flit is not loaded while
 ``(next_seq - ack_point) mod 1024`` equals 256, so at most 256 assigned flits are
@@ -151,9 +157,11 @@ The pulses follow one per cycle.
 Receivers
 ---------
 
-A message cut by a start beat has no end-of-message descriptor on the link. Its cut mark comes
-in the flit with its last granule or in the next data flit, and the receiver ends the message
-there and delivers it with the TUSER error bit.
+A cut message has no end-of-message descriptor on the link. Its cut mark comes in the flit
+with its last granule or in the next data flit, and the receiver ends the message there and
+delivers it with the TUSER error bit. A message cut at 32 granules is already closed by the
+receiver's own 32-granule rule at its last granule, so its mark finds no open message and is
+ignored.
 
 Timing
 ------
@@ -180,9 +188,10 @@ with room, TREADY kept inside a promised message, ``s_vc_ready`` only with room,
 fitting its queue, one pop per cycle from a valid head, message starts only with credit and
 only from start beats, no granule sent beyond its credit, the flit held until taken, the
 256-flit window, no flit while ``data_enable`` is low, and an empty tag slot with ``Sec``. For
-cuts they check that a marker is staged only inside a message and carries no granule, that a
-pending cut lies inside the store behind an open granule of its VC, that a second marker waits,
-and that a flit without granules carries a mark.
+cuts they check that the ingress cuts only a fourth beat without TLAST, and always one, that
+a cut is staged only inside a message, ends it, and carries no granule or a whole beat, that a
+pending cut lies inside the store behind an open granule of its VC, and behind the granules of
+a cut beat, that a second cut waits, and that a flit without granules carries a mark.
 
 Verification
 ------------
@@ -201,6 +210,15 @@ credit. Sequences must be consecutive and inside the 256-flit window. Event puls
 cycle by cycle, and ``lost_message`` pulses must equal the messages skipped after each
 re-initialization. A directed case checks the weighted round-robin order, and the run ends with
 a core reset in mid-traffic.
+
+Directed cases at 32 granules run on every VC: a message with TLAST on its fourth beat, which
+must arrive whole, and a fourth beat without TLAST followed by a start beat on the same VC, by
+a start beat on another VC, or by two beats up to TLAST. Each cut must arrive marked, with its
+32 granules, and the case compares the changes of ``overlength``, ``framing_error``, the tail
+beats dropped and the whole or marked 32-granule messages seen with the rule. A sweep then
+queues a lead message of 1 to 13 granules (12 with ``Sec``) behind a held link, so the cut
+message starts at that slot, and fails unless a cut message that starts in the second half of
+a flit has its last beat spread over two flits.
 
 Build and run it from the repository root::
 
