@@ -95,6 +95,12 @@ endif
 
 # lmg_replay: 276.1 ps at BC (403.4 ps at WC), at a RAM macro, measured on commit e41a2d1
 LMG_PORT_LATENCY_lmg_replay/base = 276
+# lmg_fec decoder: 238.7 ps at BC (356.9 ps at WC), measured on commit ca4ec69
+LMG_PORT_LATENCY_lmg_fec/decode = 238
+# lmg_crc: 177.1 ps at BC (265.3 ps at WC), measured on commit ca4ec69
+LMG_PORT_LATENCY_lmg_crc/base = 177
+# lmg_crc checker: 213.5 ps at BC (313.3 ps at WC), measured on commit ca4ec69
+LMG_PORT_LATENCY_lmg_crc/check = 213
 
 ifeq ($(LMG_LAYOUT),1)
 LMG_UNIT := $(DESIGN_NAME)/$(or $(FLOW_VARIANT),base)
