@@ -653,8 +653,10 @@ NaN (0x7FC00000, 0x7FC0) for any NaN result. Min and max follow IEEE 754-2019 mi
 maximum (NaN wins, -0 is below +0). INT32 sum wraps, and INT32 min and max are signed. The
 result message has the context, chunk and format of its contributions, rank 0, result 1, and
 the checksum of the result block. An arithmetic check error re-executes the chunk, and a chunk
-that fails twice is sent with poison set. Every issued beat is checked, and ``RESIDUES`` counts
-each beat that fails its residue check, also when a rewind or a disabled context drops the
+that fails twice is sent with poison set. A beat fails when a residue or parity check of the ALU
+fires or, for an INT32 sum that is not poisoned, when the checksum of its result block differs
+from the contributor checksums summed modulo 2^32. Every issued beat is checked, and
+``RESIDUES`` counts each beat that fails, also when a rewind or a disabled context drops the
 result of that beat afterwards. Each arm of ``INJECT`` that issues is therefore counted exactly
 once.
 
@@ -967,7 +969,8 @@ Offset              Name         Type Description
                                       because a write while armed replaces the arm
 0x010               DISCARDS     RO   VC 2 messages discarded by the engine
 0x014               CHECKSUMS    RO   Contributor checksum errors
-0x018               RESIDUES     RO   Arithmetic check errors
+0x018               RESIDUES     RO   Issued beats that fail an arithmetic check or the
+                                      result checksum
 0x01C               POISONED     RO   Results sent poisoned
 0x020               RESULTS      RO   Results sent
 0x024               IRQ_STATUS   W1C  Bits 4:0 one per counter above

@@ -208,12 +208,12 @@ module lmg_red_out
   assign result       = hold_q;
   assign stall        = hold_valid_q && !push;
 
-  // Count the residue check of every beat, also one that a rewind has made stale or whose
-  // context was cleared. An injected beat is often stale under back-pressure, and its error
-  // would otherwise be lost although the arm was consumed.
+  // Count the residue check and the result checksum of every beat, also one that a rewind has
+  // made stale or whose context was cleared. An injected beat is often stale under
+  // back-pressure, and its error would otherwise be lost although the arm was consumed.
   logic counted_error;
 
-  assign counted_error = check_valid_q && (check_error_q || (current && checksum_error));
+  assign counted_error = check_valid_q && error;
 
   // Register the events, so that the counters see them one cycle late and the verdict logic
   // stays inside this unit
@@ -250,6 +250,26 @@ module lmg_red_out
   assert property (@(posedge clk) disable iff (!rst_n)
     alu_rsp.valid && alu_rsp.check_error |-> ##3 residue_event)
   else $error("lmg_red_out: residue error of an ALU beat not counted");
+
+  // Every beat whose result checksum differs is counted, current or not
+  function automatic logic [31:0] block_sum(input logic [BlockBits-1:0] block);
+    logic [31:0] sum;
+    sum = '0;
+    for (int w = 0; w < BlockBits / 32; w++) begin
+      sum = sum + block[32*w+:32];
+    end
+    return sum;
+  endfunction
+
+  logic alu_checksum_error;
+
+  assign alu_checksum_error = alu_rsp.valid && (alu_rsp.tag.fmt == FmtInt32) &&
+                              (alu_rsp.tag.op == OpSum) && !alu_rsp.tag.poison &&
+                              (block_sum(alu_rsp.result) != alu_rsp.tag.checksum_sum);
+
+  a_checksum_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) alu_checksum_error |-> ##3 residue_event)
+  else $error("lmg_red_out: result checksum mismatch of an ALU beat not counted");
 
   // A held result is never overwritten
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> hold_free)

@@ -118,6 +118,10 @@ A rewind drops every beat in flight and sets the issue pointers of every context
 oldest unreleased chunk, so chunk order is kept per context. A small queue of one bit per beat
 marks each beat in the ALU with the rewind epoch in which it was issued.
 
+``RESIDUES`` counts every beat that fails, whatever the action above, so a stale beat and a
+beat of a disabled context are counted too. The check error and the result checksum are both
+formed before the epoch compare, so counting every beat adds no logic to the verdict path.
+
 Every event for the counters of the register window (discards, checksum errors, residue errors,
 poisoned results and results) leaves its unit from a flop, so each counter and its interrupt
 status bit see the event one cycle after it happens. This keeps the verdict and arrival logic
@@ -166,6 +170,14 @@ result in rank order with C ``float`` through DPI (FP32 sums, and BF16 sums roun
 ``float`` to nearest even), IEEE 754-2019 minimum and maximum, INT32 wrap and signed compares,
 and the canonical NaN. It checks every result bit, the result checksum, the multicast to the
 ports of ``PORT_MASK``, chunk order per context, discards per port and the counters.
+
+One directed case flips a bit of a staged INT32 operand in the staging RAM, as a soft error
+would. Rank 0 of chunks 0 and 1 then arrives back to back with ``INJECT`` armed, so chunk 1
+issues behind chunk 0, whose residue error rewinds it. The testbench checks the issue order
+(0, 1, 0, 1, 1) and that the verdict saw one stale beat with a checksum mismatch. Its model
+sums the reference result of every issued INT32 beat and compares it with the contributor
+checksums, and ``RESIDUES`` must grow by the injected error plus the three beats of chunk 1
+that fail this check. Chunk 1 comes back poisoned.
 
 The last part of the test drives one BF16 contribution per flit on each of the four ports over
 16 contexts of four ranks, with no backpressure and one injected residue error in the window.

@@ -490,6 +490,56 @@ module tb_red_engine;
     end while (pending);
   endtask
 
+  // Reference check of every issued INT32 sum beat: its result, summed, must equal the
+  // contributor checksums summed. Log the chunks that the directed context issues.
+  localparam int unsigned CorruptContext = 5;
+
+  int unsigned ref_checksum_errors;
+  int unsigned corrupt_issues[$];
+  int unsigned stale_mismatches;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.alu_req.valid) check_issue(u_dut.alu_req);
+  end
+
+  task automatic check_issue(input lmg_alu_req_t req);
+    logic [BlockBits-1:0] acc;
+    if (req.tag.fmt == FmtInt32 && req.tag.op == OpSum && !req.tag.poison) begin
+      acc = req.operand[0];
+      for (int r = 1; r < int'(req.tag.ranks); r++) begin
+        for (int w = 0; w < BlockWords; w++) begin
+          acc[32*w+:32] = red_ref_word(2, 0, acc[32*w+:32], req.operand[r][32*w+:32]);
+        end
+      end
+      if (block_checksum(acc) != req.tag.checksum_sum) ref_checksum_errors++;
+    end
+    if (req.tag.context_id == ContextBits'(CorruptContext)) begin
+      corrupt_issues.push_back(32'(req.tag.chunk));
+    end
+  endtask
+
+  // Probe the verdict for a checksum mismatch in a beat that a rewind has made stale
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_out.check_valid_q && !u_dut.u_out.current &&
+        u_dut.u_out.checksum_error) begin
+      stale_mismatches++;
+    end
+  end
+
+  // Flip one element bit of a staged operand of port 2, as a soft error in the staging RAM
+  task automatic corrupt_staged(input int unsigned slot);
+    int unsigned row;
+    row = slot / 2;
+    @(negedge clk);
+    if (slot % 2 == 0) begin
+      u_dut.u_ctx.g_port[2].u_stage_ram.g_bank[0].u_ram.g_array.mem[row][0] =
+        !u_dut.u_ctx.g_port[2].u_stage_ram.g_bank[0].u_ram.g_array.mem[row][0];
+    end else begin
+      u_dut.u_ctx.g_port[2].u_stage_ram.g_bank[1].u_ram.g_array.mem[row][0] =
+        !u_dut.u_ctx.g_port[2].u_stage_ram.g_bank[1].u_ram.g_array.mem[row][0];
+    end
+  endtask
+
   // Test sequence
   int unsigned total_results;
   int unsigned total_discards;
@@ -508,6 +558,8 @@ module tb_red_engine;
     starved_flits = 0;
     results_seen = 0;
     poisoned_seen = 0;
+    ref_checksum_errors = 0;
+    stale_mismatches = 0;
     total_results = 0;
     port_mask = '1;
     for (int p = 0; p < NumPorts; p++) begin
@@ -625,6 +677,60 @@ module tb_red_engine;
     reg_read(14'h2000 + 14'(32 * 4) + 14'h14, value);
     if (value != 32'd2) $fatal(1, "tb_red_engine: CTX_STATUS reads %0d, expected 2", value);
 
+    // Result checksum mismatch in a beat that a rewind has made stale. Rank 1 of chunks 0 and 1
+    // is staged first and chunk 1 is corrupted in the RAM. With rank 0 sent back to back, chunk
+    // 1 issues behind chunk 0, whose injected residue error rewinds it. Chunk 1 then fails stale,
+    // fails again and is sent poisoned, and every one of those beats counts in RESIDUES.
+    $display("tb_red_engine: [%0d] checksum mismatch in a stale beat", cycle);
+    ports = '{1, 2, 0, 3};
+    begin
+      int unsigned base;
+      int unsigned expected_issues[$];
+      int unsigned residues_case;
+      int unsigned mismatches_case;
+      base = port_base[2];
+      configure(CorruptContext, 2, 0, 2, ports, 2);
+      send_chunk(CorruptContext, 1);
+      send_chunk(CorruptContext, 1);
+      wait_queues();
+      corrupt_staged(base + 1);
+      expect_poison[key(CorruptContext, 1)] = 1'b1;
+      reg_read(RegResidues, value);
+      residues_case = value;
+      mismatches_case = ref_checksum_errors;
+      corrupt_issues.delete();
+      stale_mismatches = 0;
+      reg_write(RegInject, 32'h8000_0004);
+      send_chunk(CorruptContext, 0);
+      send_chunk(CorruptContext, 0);
+      total_results += 2;
+      wait_results(total_results);
+      repeat (40) @(posedge clk);
+      mismatches_case = ref_checksum_errors - mismatches_case;
+      $display("tb_red_engine: issues of the context %p, %0d stale mismatches, %0d beats failing the reference checksum",
+               corrupt_issues, stale_mismatches, mismatches_case);
+      expected_issues = '{0, 1, 0, 1, 1};
+      if (corrupt_issues != expected_issues) begin
+        $fatal(1, "tb_red_engine: chunk 1 did not issue behind the rewound chunk 0");
+      end
+      if (stale_mismatches != 1) begin
+        $fatal(1, "tb_red_engine: %0d stale beats with a checksum mismatch, expected 1",
+               stale_mismatches);
+      end
+      if (mismatches_case != 3) begin
+        $fatal(1, "tb_red_engine: %0d beats fail the reference checksum, expected 3",
+               mismatches_case);
+      end
+      check_counter(RegResidues, residues_case + 1 + mismatches_case, "RESIDUES");
+      check_counter(RegChecksums, 1, "CHECKSUMS");
+      check_counter(RegPoisoned, 3, "POISONED");
+
+      // Disable the context and give its slots back to the later cases
+      reg_write(14'h2000 + 14'(32 * CorruptContext), 32'h0);
+      port_base[1] -= 2;
+      port_base[2] -= 2;
+    end
+
     // Random contexts, multicast to three ports, backpressure, injections
     $display("tb_red_engine: [%0d] random traffic on %0d contexts", cycle, RandomContexts);
     reg_write(RegPortMask, 32'hB);
@@ -651,7 +757,7 @@ module tb_red_engine;
     $display("tb_red_engine: %0d results, %0d residue errors injected and recovered",
              results_seen, value - residues_before);
     if (value == residues_before) $fatal(1, "tb_red_engine: no injection took effect");
-    check_counter(RegPoisoned, 2, "POISONED");
+    check_counter(RegPoisoned, 3, "POISONED");
     random_ready = 0;
     reg_write(RegPortMask, 32'hF);
     port_mask = 4'hF;
