@@ -104,8 +104,10 @@ module lmg_sec_rx
   logic                   defer_valid_q;
   logic [IndexBits-1:0]   defer_index_q;
   lmg_sec_stream_t        defer_stream_q;
-  logic [1:0]             held_valid_q;
-  logic [1:0][IndexBits-1:0] held_index_q;
+  logic                   held_valid_q;
+  logic [IndexBits-1:0]   held_index_q;
+  lmg_sec_stream_t        held_stream_q;
+  logic                   fresh_q;
   logic                   source_bank_q;
   logic                   read_valid_q;
   logic [IndexBits-1:0]   read_index_q;
@@ -144,11 +146,12 @@ module lmg_sec_rx
 
   // Read the offered stream a cycle ahead. A flit can only be presented in the cycle after
   // in_ready, and the entry offered then is the one it will use, so the read is issued whenever
-  // a stream is offered. A bank output that already holds the entry is not read again, so an
-  // offer that waits on a hole leaves the banks free for the generator.
+  // a stream is offered. An entry that the stream register already holds is not read again, so
+  // an offer that waits on a hole leaves the banks free for the generator. The register is
+  // needed because a bank gives its word in the cycle after the read only.
   assign want_read = avail_valid && !reinit && !key_change;
   assign read_bank = avail_index[0];
-  assign read_held = held_valid_q[read_bank] && held_index_q[read_bank] == avail_index;
+  assign read_held = held_valid_q && held_index_q == avail_index;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
@@ -204,27 +207,27 @@ module lmg_sec_rx
     );
   end
 
-  // Track the entry each bank output holds, the deferred stream, and the read source
+  // Track the entry of the last read, the deferred stream, and the read source
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_valid_q      <= '0;
+      held_valid_q      <= 1'b0;
       held_index_q      <= '0;
+      fresh_q           <= 1'b0;
       defer_valid_q     <= 1'b0;
       defer_index_q     <= '0;
       source_bank_q     <= 1'b0;
       read_valid_q      <= 1'b0;
       read_index_q      <= '0;
     end else begin
-      for (int b = 0; b < 2; b++) begin
-        if (reinit) begin
-          held_valid_q[b] <= 1'b0;
-        end else if (bank_read[b]) begin
-          held_valid_q[b] <= 1'b1;
-          held_index_q[b] <= avail_index;
-        end else if (push && push_bank == 1'(b) && held_index_q[b] == push_index) begin
-          held_valid_q[b] <= 1'b0;
-        end
+      if (reinit) begin
+        held_valid_q <= 1'b0;
+      end else if (bank_read != '0) begin
+        held_valid_q <= 1'b1;
+        held_index_q <= avail_index;
+      end else if (push && held_index_q == push_index) begin
+        held_valid_q <= 1'b0;
       end
+      fresh_q           <= bank_read != '0;
       defer_valid_q     <= defer_capture && !reinit;
       if (defer_capture) defer_index_q <= push_index;
       source_bank_q     <= read_bank;
@@ -237,6 +240,11 @@ module lmg_sec_rx
     if (defer_capture) defer_stream_q <= ks_stream;
   end
 
+  // Keep the word of the last read, which the bank does not hold
+  always_ff @(posedge clk) begin
+    if (fresh_q) held_stream_q <= bank_rdata[source_bank_q];
+  end
+
   always_ff @(posedge clk) begin
     if (push) slot_q[push_index] <= ks_req.slot;
   end
@@ -244,7 +252,7 @@ module lmg_sec_rx
   // Compare the folded tag with E(K, J0) and decrypt with the stream behind any flit in its
   // verdict cycle
   assign present_index = head_q + IndexBits'(check_q);
-  assign present       = bank_rdata[source_bank_q];
+  assign present       = fresh_q ? bank_rdata[source_bank_q] : held_stream_q;
   assign head_ok = count_q > CountBits'(check_q) && slot_q[present_index] == in_body.key_slot;
   assign tag_ok  = in_body.slots[TagSlot] == present[0];
   assign pass    = head_ok && tag_ok;

@@ -255,10 +255,13 @@ in that cycle. The offered entry is the one behind the flits under check, and it
 cycle ahead because ``stage_valid`` and the verdict both come from registers. The stage
 therefore reads the offered entry in every cycle in which it offers one, and the stream is at
 the bank output when the flit is presented, so the receive latency is that of the flop store.
-A bank output keeps its word until the next read, so the stage records which entry each output
-holds and does not read an entry again while its output still holds it. A pushed stream clears
-that record for its own entry. While the reorder head waits on a hole, the offer stays on one
-entry and costs no bank cycles.
+A bank gives its word in the cycle after the read only, so the stage copies the word of every
+read into a stream register (1,792 flops) and presents it from there in later cycles. It
+records which entry the register holds and does not read that entry again. A pushed stream
+clears the record for its own entry. While the reorder head waits on a hole, the offer stays on
+one entry and costs no bank cycles. The stream is taken straight from the bank in the cycle
+after a read and from the register otherwise, so the path from the bank to the tag compare
+gains one select.
 
 A finished stream goes to its bank directly unless that bank is read in the same cycle. In
 that case it waits one cycle in a defer register, as in the reorder RAM. The offer moves by at
@@ -274,10 +277,10 @@ under check are written again before they are offered.
    * - Cycle
      - Bank of the offered entry
      - Other bank
-   * - Offer not held at its bank output
+   * - Offer not in the stream register
      - Read, and a new stream for this bank goes to the defer register
      - Deferred stream, else a new stream
-   * - Offer held at its bank output, or no offer
+   * - Offer in the stream register, or no offer
      - Deferred stream, else a new stream
      - Deferred stream, else a new stream
 

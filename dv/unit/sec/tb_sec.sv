@@ -817,10 +817,10 @@ module tb_sec;
     $display("tb_sec: fastest eight receive keystreams in %0d cycles", stream_span_min);
     if (stream_span_min > 14)
       $fatal(1, "tb_sec: eight receive keystreams took at least %0d cycles, expected 14", stream_span_min);
-    $display("tb_sec: %0d receive streams deferred behind a bank read, %0d offers from a held bank output",
+    $display("tb_sec: %0d receive streams deferred behind a bank read, %0d offers from the stream register",
              stream_defers, held_reads);
     if (stream_defers == 0 || held_reads == 0)
-      $fatal(1, "tb_sec: no receive stream deferred or no offer served from a held bank output");
+      $fatal(1, "tb_sec: no receive stream deferred or no offer served from the stream register");
     $display("PASS tb_sec");
     $finish;
   end
