@@ -59,7 +59,8 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 # Unit testbenches
 define unit_rule
-$(BUILD)/unit_$(1)/Vtb_$(1): $(BUILD)/venv/.done $(wildcard rtl/*.sv) $(wildcard dv/unit/$(1)/*) dv/lmg_hier.vlt
+$(BUILD)/unit_$(1)/Vtb_$(1): $(BUILD)/venv/.done $(wildcard rtl/*.sv) $(wildcard dv/unit/$(1)/*) dv/lmg_hier.vlt \
+  $(wildcard syn/models/*.sv)
 	@mkdir -p $(BUILD)/unit_$(1)
 	@echo "build: unit $(1)"
 	@$(VERILATOR_SIM) -f dv/unit/$(1)/files.f $(wildcard dv/unit/$(1)/*.c) \

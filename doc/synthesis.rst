@@ -653,16 +653,22 @@ port there. A receive buffer bank fits the smaller macro, and the split costs 9 
 about a tenth more macro area.
 
 The macros are one-port with no write mask. ``lmg_ram_macro`` drives ``ce_in`` with the
-request and ``we_in`` with the write enable. The wrapper keeps its read data from one read to
-the next, and the mapping assumes that the macro output does the same while ``ce_in`` is low
-and during a write. The fakeram timing model does not say otherwise, and a real memory that
-does not hold its output needs an output register in ``lmg_ram_macro``.
+request and ``we_in`` with the write enable. On every mapping the wrapper guarantees the read
+word only in the cycle after the read. After a write or an idle cycle its output is undefined,
+and a write returns no data. The fakeram macros promise no more, because their Liberty arc from
+``clk`` to ``rd_out`` has no enable, and the platform's own model returns X while ``ce_in`` is
+low and the old word during a write. A unit that needs a word for longer keeps it in a
+register, as the stream register of ``lmg_sec_rx`` does.
 
-The simulation models of the three shapes used are in ``syn/models/`` and behave as assumed
-above. The testbench ``tb_ram_macro`` (``dv/unit/ram_macro``) checks the tiling against a
-reference array at the depths and widths of the design and at row-tiled shapes, and checks
-that read data holds between reads. The same models serve for simulation of a synthesized or
-routed netlist.
+The simulation models of the three shapes used are in ``syn/models/``. They drive X on
+``rd_out`` after every edge that is not a read, and so does the behavioural array of
+``lmg_ram_1p`` in simulation (in synthesis its flops hold the word). Verilator has two states,
+and ``--x-assign unique`` turns each X into a random value, so a unit that relies on a held word
+reads a wrong one and fails its test. The testbench ``tb_ram_macro`` (``dv/unit/ram_macro``)
+checks the tiling against a reference array at the depths and widths of the design and at
+row-tiled shapes, checks the behavioural array in the same way, and checks that the output
+does not hold its word after writes and idle cycles. The same models serve for simulation of a
+synthesized or routed netlist.
 
 Results
 -------

@@ -18,10 +18,13 @@ module fakeram7_64x256 (
     end
   end
 
-  // Output holds between reads, as the RAM wrapper expects
+  // Drive the word only in the cycle after a read, and X after a write or an idle edge, which
+  // is all that the RAM wrapper guarantees
   always_ff @(posedge clk) begin
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 

@@ -1,3 +1,4 @@
+rtl/lmg_ram_1p.sv
 rtl/lmg_ram_macro.sv
 syn/models/fakeram7_64x256.sv
 syn/models/fakeram7_256x256.sv

@@ -6,6 +6,7 @@ module ram_macro_check #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 64,
     parameter int unsigned Ops = 4000,
+    parameter bit Array = 1'b0,
     localparam int unsigned AddrBits = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic clk,
@@ -22,18 +23,34 @@ module ram_macro_check #(
   logic                written        [Depth];
   logic [   Width-1:0] expected;
   logic                expected_known;
+  logic [   Width-1:0] last_word;
 
-  lmg_ram_macro #(
-      .Depth(Depth),
-      .Width(Width)
-  ) dut (
-      .clk  (clk),
-      .req  (req),
-      .we   (we),
-      .addr (addr),
-      .wdata(wdata),
-      .rdata(rdata)
-  );
+  // Macro array, or the behavioural array of the wrapper
+  if (Array) begin : g_array
+    lmg_ram_1p #(
+        .Depth(Depth),
+        .Width(Width)
+    ) dut (
+        .clk  (clk),
+        .req  (req),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+  end else begin : g_macro
+    lmg_ram_macro #(
+        .Depth(Depth),
+        .Width(Width)
+    ) dut (
+        .clk  (clk),
+        .req  (req),
+        .we   (we),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+  end
 
   function automatic logic [Width-1:0] random_word();
     logic [Width-1:0] word;
@@ -45,6 +62,7 @@ module ram_macro_check #(
 
   initial begin
     int unsigned reads;
+    int unsigned unheld;
     done           = 1'b0;
     req            = 1'b0;
     we             = 1'b0;
@@ -52,7 +70,9 @@ module ram_macro_check #(
     wdata          = '0;
     expected       = '0;
     expected_known = 1'b0;
+    last_word      = '0;
     reads          = 0;
+    unheld         = 0;
     for (int unsigned a = 0; a < Depth; a++) begin
       written[a] = 1'b0;
     end
@@ -67,23 +87,34 @@ module ram_macro_check #(
       @(posedge clk);
       #1;
 
-      // Check the word read, and that it holds until the next read
+      // Check the word in the cycle after its read. After any other edge the models drive X,
+      // so count the edges at which the last word read did not stay.
       if (req && !we) begin
         expected_known = written[addr];
         expected       = model[addr];
         reads++;
+        if (expected_known && (rdata !== expected)) begin
+          $fatal(1, "tb_ram_macro: %0dx%0d read mismatch after op %0d", Depth, Width, op);
+        end
+        last_word = rdata;
+      end else if (rdata !== last_word) begin
+        unheld++;
       end
       if (req && we) begin
         model[addr]   = wdata;
         written[addr] = 1'b1;
       end
-      if (expected_known && (rdata !== expected)) begin
-        $fatal(1, "tb_ram_macro: %0dx%0d read mismatch after op %0d", Depth, Width, op);
-      end
+    end
+
+    // A model that held its output would let a unit rely on more than the wrapper guarantees
+    if (unheld == 0) begin
+      $fatal(1, "tb_ram_macro: %0dx%0d output held its word after every write and idle edge",
+             Depth, Width);
     end
 
     req = 1'b0;
-    $display("tb_ram_macro: %0dx%0d passed %0d operations, %0d reads", Depth, Width, Ops, reads);
+    $display("tb_ram_macro: %0dx%0d passed %0d operations, %0d reads, %0d other edges unheld",
+             Depth, Width, Ops, reads, unheld);
     done = 1'b1;
   end
 
@@ -92,7 +123,7 @@ endmodule
 
 module tb_ram_macro;
 
-  localparam int unsigned NumCases = 7;
+  localparam int unsigned NumCases = 8;
 
   logic                       clk;
   logic        [NumCases-1:0] done;
@@ -154,6 +185,16 @@ module tb_ram_macro;
   ) u_shallow (
       .clk (clk),
       .done(done[5])
+  );
+
+  // Behavioural array of the wrapper, as every unit testbench uses it
+  ram_macro_check #(
+      .Depth(64),
+      .Width(48),
+      .Array(1'b1)
+  ) u_array (
+      .clk (clk),
+      .done(done[7])
   );
 
   // Watchdog and end of test
