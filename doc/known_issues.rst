@@ -155,10 +155,10 @@ Features not built yet
 Weaknesses found by reasoning or probes
 ---------------------------------------
 
-* ``lmg_red_out`` now counts the residue error of every issued beat, also one that a rewind
-  has made stale. Its figures after synthesis and layout were measured before this change,
-  and its gate-level test (``make gatesim-lmg_red_out``) passes with it. A mismatch of the result checksum is
-  still counted only for a current beat, so such a mismatch in a stale beat goes uncounted.
+* ``lmg_red_out`` counts the residue error and the result checksum mismatch of every issued
+  beat, also one that a rewind has made stale. Its figures after synthesis and layout were
+  measured before these changes, and ``make gatesim-lmg_red_out`` has not been run since the
+  checksum change.
 
 * The lane lock of ``lmg_phy_adapt`` now judges training word flags per index after lane
   alignment, and training words now carry a restart parity and a restart acknowledge that
@@ -171,10 +171,12 @@ Weaknesses found by reasoning or probes
   two enables in that time, can again leave training on TS2 that its peer sent before either
   restart. No test restarts a port twice within a round trip.
 
-* The receive stream banks of the security unit rely on a RAM output that holds its word
-  until the next read of the same macro, even across writes to it. The simulation models of
-  the wrapper keep this, but a RAM that passes write data through to its output would break
-  it.
+* The stream register of ``lmg_sec_rx``, which keeps the last word read from its stream banks,
+  adds 1,792 flops per port, and the security build has not been synthesized or timed with it.
+* The simulation models of the RAM wrapper now drive X after every clock edge that is not a
+  read. The gate-level tests (``make gatesim`` and ``make gatesim-top``) have not been run with
+  them. The RAM stand-ins of the replay and receive ordering proofs still hold their read data
+  between reads, so those proofs assume more of the RAM than the wrapper guarantees.
 * Paths between the leaves of the reduction engine that are still long after synthesis, by
   reading of the RTL, and have not been cut: the gate drives ``commit_valid``, ``rd_valid``
   and ``rd_slot`` from 256-to-1 reads and an add into the table's issue pointers and the
