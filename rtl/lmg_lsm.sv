@@ -33,6 +33,7 @@ module lmg_lsm
   localparam int unsigned ThresholdBits = $bits(ctrl.error_threshold);
   localparam int unsigned WindowCountBits = 32;
   localparam int unsigned TrainBits = $bits(ctrl.training_timeout);
+  localparam int unsigned HoldBits = $clog2(RestartHoldCycles);
 
   typedef logic [ExitBits-1:0] exit_t;
   typedef logic [HeartbeatBits-1:0] heartbeat_t;
@@ -40,6 +41,8 @@ module lmg_lsm
   typedef logic [ThresholdBits:0] errors_t;
   typedef logic [WindowCountBits:0] window_t;
   typedef logic [TrainBits-1:0] train_t;
+  typedef logic [HoldBits-1:0] hold_t;
+  typedef logic [RestartCountBits-1:0] count_t;
 
   lmg_link_e           state;
   lmg_link_e           state_next;
@@ -51,7 +54,11 @@ module lmg_lsm
   logic                fresh_next;
   logic                restart;
   logic                restart_next;
-  logic                parity;
+  logic                restart_entry;
+  count_t              restart_count;
+  hold_t               hold_left;
+  logic                settled;
+  logic                fail_held;
   logic                training_failed;
   logic                training_failed_next;
   logic                peer_engine_mode;
@@ -93,7 +100,7 @@ module lmg_lsm
   // Peer has confirmed TS2 and acknowledged our fresh-init flag and our latest restart
   assign peer_ready = phy_status.locked && (phy_status.ts.phase == Ts2) &&
                       (phy_status.ts.reinit_ack == fresh) &&
-                      (phy_status.ts.restart_ack == parity);
+                      (phy_status.ts.restart_ack == restart_count);
   assign peer_restarted = phy_status.locked && (phy_status.ts.phase == Ts1);
 
   // Collect retrain triggers
@@ -126,7 +133,7 @@ module lmg_lsm
     unique case (state)
       LinkReset: begin
         restart_next = 1'b1;
-        if (ctrl.enable) begin
+        if (ctrl.enable && settled) begin
           state_next    = LinkTraining;
           ts_phase_next = Ts1;
         end
@@ -134,7 +141,7 @@ module lmg_lsm
 
       // A restart takes one cycle to clear the lock, so status is ignored while it is high
       LinkTraining, LinkRetrain: begin
-        if (restart) begin
+        if (restart || !settled) begin
           exit_count_next = '0;
         end else if (train_expired) begin
           training_failed_next = 1'b1;
@@ -142,7 +149,7 @@ module lmg_lsm
           ts_phase_next        = Ts1;
           exit_count_next      = '0;
           restart_next         = 1'b1;
-        end else if (phy_status.fail) begin
+        end else if (phy_status.fail || fail_held) begin
           training_failed_next = 1'b1;
           ts_phase_next        = Ts1;
           exit_count_next      = '0;
@@ -217,6 +224,31 @@ module lmg_lsm
     end
   end
 
+  // Space restarts by the hold. A port stays in TS1 for the hold after every restart, and a
+  // failure confirmed in that time acts when the hold ends.
+  assign restart_entry = restart_next && (state_next != LinkReset);
+  assign settled = hold_left == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_left     <= '0;
+      restart_count <= '0;
+      fail_held     <= 1'b0;
+    end else begin
+      if (restart_entry) begin
+        hold_left     <= hold_t'(RestartHoldCycles - 1);
+        restart_count <= restart_count + count_t'(1);
+      end else if (!settled) begin
+        hold_left <= hold_left - hold_t'(1);
+      end
+      if (restart_next) begin
+        fail_held <= 1'b0;
+      end else if (phy_status.fail && !restart && !settled) begin
+        fail_held <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state            <= LinkReset;
@@ -224,7 +256,6 @@ module lmg_lsm
       exit_count       <= '0;
       fresh            <= 1'b1;
       restart          <= 1'b1;
-      parity           <= 1'b0;
       training_failed  <= 1'b0;
       peer_engine_mode <= 1'b0;
       peer_sec         <= 1'b0;
@@ -238,10 +269,6 @@ module lmg_lsm
       exit_count      <= exit_count_next;
       fresh           <= fresh_next;
       restart         <= restart_next;
-      // Flip the restart parity on every entry to training
-      if (restart_next && (state_next != LinkReset)) begin
-        parity <= !parity;
-      end
       training_failed <= training_failed_next;
       rewind          <= rewind_next;
       reinit          <= reinit_next;
@@ -341,18 +368,18 @@ module lmg_lsm
 
   // Lane adapter control
   always_comb begin
-    phy_ctl                   = '0;
-    phy_ctl.tx_enable         = state != LinkReset;
-    phy_ctl.tx_flits          = flit_state;
-    phy_ctl.rx_restart        = restart;
-    phy_ctl.rx_deliver        = flit_state;
-    phy_ctl.ts.phase          = ts_phase;
-    phy_ctl.ts.fresh_init     = fresh;
-    phy_ctl.ts.reinit_ack     = phy_status.locked && phy_status.ts.fresh_init;
-    phy_ctl.ts.sec            = local_sec;
-    phy_ctl.ts.engine_mode    = ctrl.engine_mode;
-    phy_ctl.ts.restart_parity = parity;
-    phy_ctl.ts.restart_ack    = phy_status.ts.restart_parity;
+    phy_ctl                  = '0;
+    phy_ctl.tx_enable        = state != LinkReset;
+    phy_ctl.tx_flits         = flit_state;
+    phy_ctl.rx_restart       = restart;
+    phy_ctl.rx_deliver       = flit_state;
+    phy_ctl.ts.phase         = ts_phase;
+    phy_ctl.ts.fresh_init    = fresh;
+    phy_ctl.ts.reinit_ack    = phy_status.locked && phy_status.ts.fresh_init;
+    phy_ctl.ts.sec           = local_sec;
+    phy_ctl.ts.engine_mode   = ctrl.engine_mode;
+    phy_ctl.ts.restart_count = restart_count;
+    phy_ctl.ts.restart_ack   = phy_status.ts.restart_count;
   end
 
   // Status fields owned here
@@ -405,12 +432,27 @@ module lmg_lsm
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    (state != LinkResync) && (state_next == LinkResync) |->
-                   phy_status.ts.restart_ack == parity)
+                   phy_status.ts.restart_ack == restart_count)
   else $error("training left on TS2 that predates the latest restart");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   restart_next && (state_next != LinkReset) |=> parity != $past(parity))
-  else $error("restart parity kept across a restart");
+  assert property (@(posedge clk) disable iff (!rst_n) restart_entry |=> restart_count == $past(
+      restart_count
+  ) + count_t'(1))
+  else $error("restart count not stepped by one on a restart");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !restart_entry |=> $stable(restart_count))
+  else $error("restart count moved without a restart");
+
+  // Restarts at least RestartHoldCycles apart, so a count comes back only after
+  // 2^RestartCountBits restarts and never within the round trip of the echo
+  assert property (@(posedge clk) disable iff (!rst_n) restart_entry |-> settled)
+  else $error("restart inside the hold of the previous one");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (ts_phase == Ts2) || flit_state |-> settled)
+  else $error("TS2 or flits inside the hold after a restart");
+
+  assert property (@(posedge clk) disable iff (!rst_n) fail_held |-> !settled || restart_next)
+  else $error("held training failure not acted on at the end of the hold");
 `endif
 
 endmodule

@@ -96,7 +96,7 @@ module lmg_phy_adapt
       in_ok[lane]    = in_valid[lane] && train_word_ok(word);
       in_lane[lane]  = word.lane;
       in_index[lane] = word.index;
-      in_info[lane]  = word.info;
+      in_info[lane]  = train_info(word);
     end
   end
 
@@ -124,7 +124,7 @@ module lmg_phy_adapt
   // Take the flit phase only from TS2 that the peer sent after it saw our latest restart. Older
   // TS2 can still be in the channel, and flits may follow it at any point of our confirmation.
   assign armed = phy_status.locked && (phy_status.ts.phase == Ts2) &&
-                 (phy_status.ts.restart_ack == phy_ctl.ts.restart_parity);
+                 (phy_status.ts.restart_ack == phy_ctl.ts.restart_count);
 
   lmg_deskew u_deskew (
       .clk           (clk),

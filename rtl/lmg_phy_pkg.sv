@@ -16,6 +16,12 @@ package lmg_phy_pkg;
   localparam int unsigned TrainCoveredBits = LaneBits - TrainCrcBits;
   localparam logic [31:0] TrainCrcPoly = 32'hEDB8_8320;
 
+  // Restart count and the least time between two restarts of a port. Restarts that follow each
+  // other at this distance take 15 x 32 = 480 cycles to bring a count back, which is longer than
+  // the round trip of a training word and its echo over channels of up to 200 cycles each way.
+  localparam int unsigned RestartCountBits = 4;
+  localparam int unsigned RestartHoldCycles = 32;
+
   // Deskew range and status width
   localparam int unsigned MaxSkew = 8;
   localparam int unsigned SkewBits = 4;
@@ -29,22 +35,30 @@ package lmg_phy_pkg;
     Ts2 = 1'b1
   } lmg_ts_phase_e;
 
-  // Training word flags, byte 18 bits 6:0
+  typedef logic [RestartCountBits-1:0] lmg_restart_count_t;
+
+  // Training word flags, byte 18 bits 4:0 and byte 19
   typedef struct packed {
-    logic          restart_ack;
-    logic          restart_parity;
-    logic          engine_mode;
-    logic          sec;
-    logic          reinit_ack;
-    logic          fresh_init;
-    lmg_ts_phase_e phase;
+    lmg_restart_count_t restart_ack;
+    lmg_restart_count_t restart_count;
+    logic               engine_mode;
+    logic               sec;
+    logic               reinit_ack;
+    logic               fresh_init;
+    lmg_ts_phase_e      phase;
   } lmg_ts_info_t;
 
   typedef struct packed {
     logic [TrainCrcBits-1:0]   crc;
-    logic [71:0]               reserved;
-    logic                      flags_reserved;
-    lmg_ts_info_t              info;
+    logic [63:0]               reserved;
+    lmg_restart_count_t        restart_ack;
+    lmg_restart_count_t        restart_count;
+    logic [2:0]                flags_reserved;
+    logic                      engine_mode;
+    logic                      sec;
+    logic                      reinit_ack;
+    logic                      fresh_init;
+    lmg_ts_phase_e             phase;
     logic [TrainIndexBits-1:0] index;
     logic [5:0]                lane_reserved;
     logic [LaneNumBits-1:0]    lane;
@@ -121,10 +135,31 @@ package lmg_phy_pkg;
     word.pattern = {TrainPattern, TrainPattern};
     word.lane = lane;
     word.index = index;
-    word.info = info;
+    word.phase = info.phase;
+    word.fresh_init = info.fresh_init;
+    word.reinit_ack = info.reinit_ack;
+    word.sec = info.sec;
+    word.engine_mode = info.engine_mode;
+    word.restart_count = info.restart_count;
+    word.restart_ack = info.restart_ack;
     word.crc = train_crc(word[TrainCoveredBits-1:0]);
     return word;
   endfunction
+
+  // Flags of a training word, which read only bytes 18 and 19
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic lmg_ts_info_t train_info(input lmg_train_word_t word);
+    lmg_ts_info_t info;
+    info.phase = word.phase;
+    info.fresh_init = word.fresh_init;
+    info.reinit_ack = word.reinit_ack;
+    info.sec = word.sec;
+    info.engine_mode = word.engine_mode;
+    info.restart_count = word.restart_count;
+    info.restart_ack = word.restart_ack;
+    return info;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Pattern match alone, which marks a lane word as training
   function automatic logic train_pattern(input logic [PatternBits-1:0] data);

@@ -9,7 +9,12 @@ module tb_phy_adapt;
   localparam int unsigned Ts2Words = 32;
   localparam int unsigned MaxCycles = 400000;
   localparam int unsigned HistoryDepth = 16;
-  localparam int unsigned CrcEntries = 4 * 128 * 256;
+  localparam int unsigned FlagBits = 16;
+  localparam int unsigned CrcBases = 4 * 256;
+  localparam int unsigned CrcTerms = CrcBases + FlagBits;
+  localparam int unsigned CrcSamples = 256;
+  localparam int unsigned CountBits = 4;
+  localparam int unsigned HoldCycles = 32;
   localparam logic [63:0] SpecPattern = 64'hD3A5_6C1E_2B97_F048;
   localparam logic [31:0] FlitMagic = 32'h4C4D_4700;
   localparam int unsigned FreshBit = 18 * 8 + 1;
@@ -89,7 +94,8 @@ module tb_phy_adapt;
   end
 
   // Reference CRC table from zlib
-  logic        [31:0] crc_table       [CrcEntries];
+  logic        [31:0] crc_terms       [  CrcTerms];
+  logic        [63:0] crc_samples     [CrcSamples];
 
   // Channel configuration, index is the direction (source side)
   int unsigned        skew_cfg        [     Sides] [    NumLanes];
@@ -131,8 +137,12 @@ module tb_phy_adapt;
   lmg_ts_phase_e      step_phase      [     Sides];
   int unsigned        ts_words        [     Sides] [           2];
   int unsigned        ack_words       [     Sides];
-  bit                 sent_parity     [     Sides];
+  logic        [ 3:0] sent_count      [     Sides];
+  bit                 have_count      [     Sides];
+  int unsigned        restart_cycles  [     Sides] [           $];
   int unsigned        stale_ts2       [     Sides];
+  int unsigned        alias_ts2       [     Sides];
+  lmg_ts_info_t       exit_info       [     Sides];
   bit                 have_index      [     Sides];
   lmg_link_e          prev_state      [     Sides];
   logic        [ 7:0] last_index      [     Sides];
@@ -141,6 +151,7 @@ module tb_phy_adapt;
   bit                 measure_latency;
   bit                 options_settled = 1'b1;
   int unsigned        restart_gap;
+  int unsigned        restarts;
   int unsigned        restart_delay   [     Sides];
   int unsigned        arrival         [     Sides] [int unsigned];
   int                 latency_min;
@@ -185,16 +196,31 @@ module tb_phy_adapt;
     return found;
   endfunction
 
-  // Expected training word, built from the specified layout and the zlib CRC
+  // Training word CRC from the zlib terms: the zero-flag word of the lane and index, then the
+  // change of every flag bit that is set
+  function automatic logic [31:0] expected_crc(input logic [1:0] lane, input logic [7:0] index,
+                                               input logic [FlagBits-1:0] flags);
+    logic [31:0] crc;
+    crc = crc_terms[int'({lane, index})];
+    for (int unsigned bit_index = 0; bit_index < FlagBits; bit_index++) begin
+      if (flags[bit_index]) crc ^= crc_terms[CrcBases+bit_index];
+    end
+    return crc;
+  endfunction
+
+  // Expected training word, built from the specified layout and the zlib CRC. Byte 18 bits 7:5
+  // are sent as zero.
   function automatic logic [LaneBits-1:0] expected_word(
-      input int unsigned lane, input logic [7:0] index, input logic [6:0] flags);
+      input int unsigned lane, input logic [7:0] index, input logic [FlagBits-1:0] flags);
     logic [LaneBits-1:0] word;
+    logic [FlagBits-1:0] sent;
+    sent = flags & 16'hFF1F;
     word = '0;
     word[127:0] = {SpecPattern, SpecPattern};
     word[135:128] = 8'(lane);
     word[143:136] = index;
-    word[151:144] = {1'b0, flags};
-    word[255:224] = crc_table[{2'(lane), flags, index}];
+    word[159:144] = sent;
+    word[255:224] = expected_crc(2'(lane), index, sent);
     return word;
   endfunction
 
@@ -209,7 +235,7 @@ module tb_phy_adapt;
       default: ;
     endcase
     if ((kind == CorruptFreshCrc) || (kind == CorruptEngineCrc)) begin
-      out[255:224] = crc_table[{out[129:128], out[150:144], out[143:136]}];
+      out[255:224] = expected_crc(out[129:128], out[143:136], out[159:144]);
     end
     return out;
   endfunction
@@ -278,14 +304,15 @@ module tb_phy_adapt;
       prev_state[s] <= link[s].state;
       if (!rst_n[s]) begin
         have_index[s] = 1'b0;
+        have_count[s] = 1'b0;
       end else if (link[s].state == LinkReset && prev_state[s] == LinkReset &&
                    tx_lane_valid[s] != '0) begin
         fail($sformatf("side %0d sends while disabled", s));
       end else if (tx_lane_valid[s] != '0 && lane_is_pattern(tx_lane_data[s][0])) begin
         logic [7:0] index;
-        logic [6:0] flags;
+        logic [FlagBits-1:0] flags;
         index = tx_lane_data[s][0][143:136];
-        flags = tx_lane_data[s][0][150:144];
+        flags = tx_lane_data[s][0][159:144];
         if (tx_lane_valid[s] != '1) begin
           fail($sformatf("side %0d training word not on every lane", s));
         end
@@ -315,7 +342,21 @@ module tb_phy_adapt;
                ));
         end
         ts_words[s][flags[0]]++;
-        sent_parity[s] = flags[5];
+
+        // Every restart steps the count by one, and restarts are at least the hold apart
+        if (!have_count[s] || flags[11:8] != sent_count[s]) begin
+          if (have_count[s] && flags[11:8] != sent_count[s] + 4'd1) begin
+            fail($sformatf("side %0d restart count %0d after %0d", s, flags[11:8], sent_count[s]));
+          end
+          if (restart_cycles[s].size() != 0 && have_count[s] &&
+              cycle - restart_cycles[s][$] < HoldCycles) begin
+            fail($sformatf("side %0d restarted %0d cycles after its last restart", s,
+                           cycle - restart_cycles[s][$]));
+          end
+          restart_cycles[s].push_back(cycle);
+        end
+        have_count[s] = 1'b1;
+        sent_count[s] = flags[11:8];
         if (flags[2]) begin
           ack_words[s]++;
         end
@@ -458,6 +499,10 @@ module tb_phy_adapt;
           timeout_count[s]++;
           timeout_gap[s] = cycle - step_cycle[s];
         end
+        // Keep the peer flags confirmed when training ends
+        if (link[s].state == LinkResync && step_state[s] != LinkResync) begin
+          exit_info[s] = phy_status[s].ts;
+        end
         if (timeout_event[s] || link[s].state != step_state[s] ||
             (phy_ctl[s].ts.phase == Ts2 && step_phase[s] == Ts1)) begin
           step_cycle[s] = cycle;
@@ -486,10 +531,12 @@ module tb_phy_adapt;
             end
           end
         endcase
-        // Count cycles locked on TS2 that acknowledges an older restart than the one sent
+        // Count cycles locked on TS2 that acknowledges an older restart than the one sent, and
+        // among them those that a one-bit restart parity would have taken as current
         if (phy_status[s].locked && phy_status[s].ts.phase == Ts2 && phy_ctl[s].ts.phase == Ts2 &&
-            phy_status[s].ts.restart_ack != sent_parity[s]) begin
+            phy_status[s].ts.restart_ack != sent_count[s]) begin
           stale_ts2[s]++;
+          if (phy_status[s].ts.restart_ack[0] == sent_count[s][0]) alias_ts2[s]++;
         end
         if (phy_status[s].locked && options_settled) begin
           if (phy_status[s].ts.engine_mode != ctrl[peer].engine_mode ||
@@ -735,6 +782,10 @@ module tb_phy_adapt;
     int unsigned waited;
     int unsigned configs;
     int unsigned stale_before;
+    int unsigned alias_before;
+    int unsigned first_restart;
+    int unsigned restart_span;
+    int unsigned round_trip;
 
     rst_n = '0;
     local_sec = 2'b01;
@@ -752,7 +803,9 @@ module tb_phy_adapt;
       cut[s] = 1'b0;
       timeout_count[s] = 0;
       stale_ts2[s] = 0;
-      sent_parity[s] = 1'b0;
+      alias_ts2[s] = 0;
+      sent_count[s] = '0;
+      have_count[s] = 1'b0;
       step_cycle[s] = 0;
       step_state[s] = LinkReset;
       step_phase[s] = Ts1;
@@ -764,9 +817,21 @@ module tb_phy_adapt;
     set_default_ctrl();
 
     if (!$value$plusargs("vectors=%s", vectors)) fail("missing +vectors=DIR");
-    $readmemh({vectors, "/train_crc.hex"}, crc_table);
-    if ($isunknown(crc_table[CrcEntries-1])) fail("training CRC table not loaded");
-    $display("tb_phy_adapt: loaded %0d training word CRCs", CrcEntries);
+    $readmemh({vectors, "/train_crc.hex"}, crc_terms);
+    $readmemh({vectors, "/train_crc_samples.hex"}, crc_samples);
+    if ($isunknown(crc_terms[CrcTerms-1])) fail("training CRC terms not loaded");
+    if ($isunknown(crc_samples[CrcSamples-1])) fail("training CRC samples not loaded");
+
+    // Check the sums of terms against whole words from zlib
+    for (int unsigned i = 0; i < CrcSamples; i++) begin
+      logic [63:0] sample;
+      sample = crc_samples[i];
+      if (expected_crc(sample[57:56], sample[55:48], sample[47:32]) != sample[31:0]) begin
+        fail($sformatf("training CRC terms disagree with zlib sample %0d", i));
+      end
+    end
+    $display("tb_phy_adapt: loaded %0d training word CRC terms, %0d zlib samples agree", CrcTerms,
+             CrcSamples);
 
     // Zero skew, straight, with the latency figure
     measure_latency = 1'b1;
@@ -1021,15 +1086,20 @@ module tb_phy_adapt;
     wait_active(2000, "order repaired");
     if (status[1].training_failed) fail("training failure not cleared");
 
-    // Peer restarts with new flags right after this side leaves training, over a long channel.
-    // With +restart_expect_stale the run must also confirm TS2 that predates a restart.
+    // Peer restarts with new flags right after this side leaves training, over a long channel,
+    // +restarts times within one round trip. With +restart_expect_stale the run must also
+    // confirm TS2 that predates a restart, and with +restart_expect_alias TS2 whose acknowledge
+    // has the parity of the latest restart but is older.
     snapshot(counts);
     set_channel(0, 0, 3, 5, 8, 1'b0);
     set_channel(1, 8, 0, 6, 2, 1'b0);
     reset_all();
     stale_before = stale_ts2[0] + stale_ts2[1];
+    alias_before = alias_ts2[0] + alias_ts2[1];
     if (!$value$plusargs("restart_delay0=%d", restart_delay[0])) restart_delay[0] = 29;
     if (!$value$plusargs("restart_delay1=%d", restart_delay[1])) restart_delay[1] = 38;
+    if (!$value$plusargs("restarts=%d", restarts)) restarts = 1;
+    if (restarts == 0) fail("+restarts must be at least 1");
     for (int unsigned d = 0; d < Sides; d++) begin
       repeat (restart_delay[d]) channel_queue[d].push_back('0);
     end
@@ -1038,26 +1108,67 @@ module tb_phy_adapt;
     // Skip the option checks while the old flags are in flight
     options_settled = 1'b0;
     if (!$value$plusargs("restart_gap=%d", restart_gap)) restart_gap = 22;
-    ctrl[1].enable = 1'b0;
-    wait_cycles(restart_gap);
-    ctrl[1].engine_mode = 1'b1;
-    ctrl[1].enable = 1'b1;
+    first_restart = restart_cycles[1].size();
+    for (int unsigned i = 0; i < restarts; i++) begin
+      ctrl[1].enable = 1'b0;
+      wait_cycles(restart_gap);
+      ctrl[1].engine_mode = !ctrl[1].engine_mode;
+      ctrl[1].enable = 1'b1;
+      waited = 0;
+      while (link[1].state == LinkReset) begin
+        wait_cycles(1);
+        waited++;
+        if (waited > 1000) fail($sformatf("late restart: enable %0d not taken", i + 1));
+      end
+    end
     wait_cycles(1500);
     wait_active(3000, "late restart");
     options_settled = 1'b1;
+
+    // Check that the restarts happened within one round trip of the channel
+    round_trip = restart_delay[0] + restart_delay[1];
+    if (restart_cycles[1].size() - first_restart < restarts) begin
+      fail($sformatf("late restart: %0d restarts seen on the lanes, %0d driven",
+                     restart_cycles[1].size() - first_restart, restarts));
+    end
+    restart_span = restart_cycles[1][first_restart+restarts-1] - restart_cycles[1][first_restart];
+    if (restarts > 1 && restart_span >= round_trip) begin
+      fail($sformatf("late restart: %0d restarts took %0d cycles, round trip %0d", restarts,
+                     restart_span, round_trip));
+    end
+    $display("tb_phy_adapt: late restart, %0d restarts of side 1 within %0d cycles, round trip %0d",
+             restarts, restart_span, round_trip);
+
+    // Check that both ends left training on each other's latest flags
     if (retrain_count[0] == counts[0][2]) fail("late restart: side 0 never retrained");
-    if (!status[0].peer_engine_mode) fail("late restart: side 0 kept the old peer flags");
+    if (status[0].peer_engine_mode != ctrl[1].engine_mode) begin
+      fail("late restart: side 0 kept old peer flags");
+    end
     if (status[1].peer_engine_mode != ctrl[0].engine_mode) fail("late restart: side 1 flags wrong");
+    for (int unsigned s = 0; s < Sides; s++) begin
+      if (exit_info[s].restart_ack != sent_count[s] ||
+          exit_info[s].restart_count != sent_count[1-s] ||
+          exit_info[s].engine_mode != ctrl[1-s].engine_mode) begin
+        fail($sformatf(
+             "late restart: side %0d left training on count %0d, acknowledge %0d, engine mode %0d; peer sends %0d, own count %0d",
+             s, exit_info[s].restart_count, exit_info[s].restart_ack, exit_info[s].engine_mode,
+             sent_count[1-s], sent_count[s]));
+      end
+    end
     snapshot(counts);
     run_flits(400, "late restart");
     if (retrain_count[0] != counts[0][2] || retrain_count[1] != counts[1][2]) begin
       fail("late restart: link kept retraining");
     end
     ctrl[1].engine_mode = 1'b0;
-    $display("tb_phy_adapt: late restart, delays %0d and %0d, gap %0d, %0d cycles locked on stale TS2",
-             restart_delay[0], restart_delay[1], restart_gap, stale_ts2[0] + stale_ts2[1] - stale_before);
+    $display("tb_phy_adapt: late restart, delays %0d and %0d, gap %0d, %0d cycles locked on stale TS2, %0d of them with the latest parity",
+             restart_delay[0], restart_delay[1], restart_gap, stale_ts2[0] + stale_ts2[1] - stale_before,
+             alias_ts2[0] + alias_ts2[1] - alias_before);
     if ($test$plusargs("restart_expect_stale") && stale_ts2[0] + stale_ts2[1] == stale_before) begin
       fail("late restart: no TS2 older than a restart was confirmed");
+    end
+    if ($test$plusargs("restart_expect_alias") && alias_ts2[0] + alias_ts2[1] == alias_before) begin
+      fail("late restart: no older TS2 with the parity of the latest restart was confirmed");
     end
     $display("tb_phy_adapt: peer restart after training exit relearned the peer flags");
 
