@@ -85,19 +85,30 @@ top_test_line = top_$(1)_$(2) $(BUILD)/top_$(1)/Vtb_top +test=$(2) +seed=1 $(RUN
   $(subst $(TOP_BUILD),$(BUILD)/top_$(1),$(TOP_ARGS_$(2))) $(TOP_ARGS_$(1)_$(2))
 
 # Extra runs of a unit test, each a name and its plusargs. The lane adapter runs its peer
-# restart case again on channels where the restarted side confirms TS2 that predates the restart.
-UNIT_RUNS_phy_adapt := restart_29_5_2 restart_10_80_2 restart_60_38_30 restart_100_80_70
-UNIT_ARGS_phy_adapt_restart_29_5_2    := +restart_delay0=29 +restart_delay1=5 +restart_gap=2
-UNIT_ARGS_phy_adapt_restart_10_80_2   := +restart_delay0=10 +restart_delay1=80 +restart_gap=2
-UNIT_ARGS_phy_adapt_restart_60_38_30  := +restart_delay0=60 +restart_delay1=38 +restart_gap=30
-UNIT_ARGS_phy_adapt_restart_100_80_70 := +restart_delay0=100 +restart_delay1=80 +restart_gap=70
+# restart case again on channels where the restarted side confirms TS2 that predates the restart,
+# once per restart and with two and three restarts within one round trip. With two restarts the
+# run must also confirm older TS2 whose acknowledge has the parity of the latest restart.
+UNIT_RUNS_phy_adapt := restart_29_5_2 restart_10_80_2 restart_60_38_30 restart_100_80_70 \
+                       restart2_60_38_2 restart2_100_80_30 restart3_100_38_10 restart3_100_80_2
+UNIT_ARGS_phy_adapt_restart_29_5_2     := +restart_delay0=29 +restart_delay1=5 +restart_gap=2
+UNIT_ARGS_phy_adapt_restart_10_80_2    := +restart_delay0=10 +restart_delay1=80 +restart_gap=2
+UNIT_ARGS_phy_adapt_restart_60_38_30   := +restart_delay0=60 +restart_delay1=38 +restart_gap=30
+UNIT_ARGS_phy_adapt_restart_100_80_70  := +restart_delay0=100 +restart_delay1=80 +restart_gap=70
+UNIT_ARGS_phy_adapt_restart2_60_38_2   := +restart_delay0=60 +restart_delay1=38 +restart_gap=2 \
+                                          +restarts=2 +restart_expect_alias
+UNIT_ARGS_phy_adapt_restart2_100_80_30 := +restart_delay0=100 +restart_delay1=80 +restart_gap=30 \
+                                          +restarts=2 +restart_expect_alias
+UNIT_ARGS_phy_adapt_restart3_100_38_10 := +restart_delay0=100 +restart_delay1=38 +restart_gap=10 \
+                                          +restarts=3
+UNIT_ARGS_phy_adapt_restart3_100_80_2  := +restart_delay0=100 +restart_delay1=80 +restart_gap=2 \
+                                          +restarts=3
 $(foreach r,$(UNIT_RUNS_phy_adapt),$(eval UNIT_ARGS_phy_adapt_$(r) += +restart_expect_stale))
 
 unit_test_line = unit_$(1) $(BUILD)/unit_$(1)/Vtb_$(1) $(RUN_SEED) +vectors=$(BUILD)/unit_$(1)/vectors
 unit_run_line = unit_$(1)_$(2) $(BUILD)/unit_$(1)/Vtb_$(1) $(RUN_SEED) \
   +vectors=$(BUILD)/unit_$(1)/vectors $(UNIT_ARGS_$(1)_$(2))
 
-# The lane adapter's peer restart case over a grid of channel delays and restart gaps
+# The lane adapter's peer restart case over grids of channel delays, restart gaps and restarts
 .PHONY: phy-restart-sweep
 phy-restart-sweep: $(BUILD)/unit_phy_adapt/Vtb_phy_adapt
 	dv/phy_restart_sweep.sh $(BUILD) $(BUILD)/phy_restart_sweep $(JOBS)

@@ -16,9 +16,10 @@ package lmg_phy_pkg;
   localparam int unsigned TrainCoveredBits = LaneBits - TrainCrcBits;
   localparam logic [31:0] TrainCrcPoly = 32'hEDB8_8320;
 
-  // Restart count and the least time between two restarts of a port. Restarts that follow each
-  // other at this distance take 15 x 32 = 480 cycles to bring a count back, which is longer than
-  // the round trip of a training word and its echo over channels of up to 200 cycles each way.
+  // Restart count and the least time between two restarts of a port. A count comes back after
+  // 16 restarts, so TS2 that echoes its earlier use left at least 15 x 32 = 480 cycles before the
+  // restart that uses it again. That is longer than the echo delay over channels of up to 200
+  // cycles each way.
   localparam int unsigned RestartCountBits = 4;
   localparam int unsigned RestartHoldCycles = 32;
 

@@ -16,8 +16,8 @@ module tb_gate_lsm;
   localparam int LinkWidth = 10;
   localparam int LinkStateLsb = 7;
   localparam int StatusWidth = 43;
-  localparam int PhyCtlWidth = 11;
-  localparam int PhyStatusWidth = 26;
+  localparam int PhyCtlWidth = 17;
+  localparam int PhyStatusWidth = 32;
 
   // Test settings
   localparam int TrainingTimeout = 200;

@@ -10,10 +10,10 @@ module tb_gate_phy_adapt;
   localparam int NumLanes = 4;
   localparam int LaneBits = 256;
   localparam int HalfWidth = 1026;
-  localparam int PhyCtlWidth = 11;
-  localparam int TxEnableBit = 10;
-  localparam int PhyStatusWidth = 26;
-  localparam int LockedBit = 25;
+  localparam int PhyCtlWidth = 17;
+  localparam int TxEnableBit = 16;
+  localparam int PhyStatusWidth = 32;
+  localparam int LockedBit = 31;
 
   // Test settings
   localparam int ResetCycles = 4;

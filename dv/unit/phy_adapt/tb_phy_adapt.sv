@@ -143,6 +143,8 @@ module tb_phy_adapt;
   int unsigned        stale_ts2       [     Sides];
   int unsigned        alias_ts2       [     Sides];
   lmg_ts_info_t       exit_info       [     Sides];
+  bit                 echo_pending    [     Sides];
+  int unsigned        echo_delay_max  [     Sides];
   bit                 have_index      [     Sides];
   lmg_link_e          prev_state      [     Sides];
   logic        [ 7:0] last_index      [     Sides];
@@ -354,6 +356,7 @@ module tb_phy_adapt;
                            cycle - restart_cycles[s][$]));
           end
           restart_cycles[s].push_back(cycle);
+          echo_pending[s] = 1'b1;
         end
         have_count[s] = 1'b1;
         sent_count[s] = flags[11:8];
@@ -499,9 +502,23 @@ module tb_phy_adapt;
           timeout_count[s]++;
           timeout_gap[s] = cycle - step_cycle[s];
         end
-        // Keep the peer flags confirmed when training ends
+        // Time from a restart on the lanes to confirmed peer words that acknowledge it
+        if (echo_pending[s] && phy_status[s].locked &&
+            phy_status[s].ts.restart_ack == sent_count[s]) begin
+          echo_pending[s] = 1'b0;
+          if (cycle - restart_cycles[s][$] > echo_delay_max[s]) begin
+            echo_delay_max[s] = cycle - restart_cycles[s][$];
+          end
+        end
+
+        // Keep the peer flags confirmed when training ends, which must acknowledge the count
+        // this side sends
         if (link[s].state == LinkResync && step_state[s] != LinkResync) begin
           exit_info[s] = phy_status[s].ts;
+          if (exit_info[s].restart_ack != sent_count[s]) begin
+            fail($sformatf("side %0d left training on TS2 that acknowledges count %0d, sends %0d",
+                           s, exit_info[s].restart_ack, sent_count[s]));
+          end
         end
         if (timeout_event[s] || link[s].state != step_state[s] ||
             (phy_ctl[s].ts.phase == Ts2 && step_phase[s] == Ts1)) begin
@@ -806,6 +823,7 @@ module tb_phy_adapt;
       alias_ts2[s] = 0;
       sent_count[s] = '0;
       have_count[s] = 1'b0;
+      echo_pending[s] = 1'b0;
       step_cycle[s] = 0;
       step_state[s] = LinkReset;
       step_phase[s] = Ts1;
@@ -1108,6 +1126,7 @@ module tb_phy_adapt;
     // Skip the option checks while the old flags are in flight
     options_settled = 1'b0;
     if (!$value$plusargs("restart_gap=%d", restart_gap)) restart_gap = 22;
+    echo_delay_max = '{default: 0};
     first_restart = restart_cycles[1].size();
     for (int unsigned i = 0; i < restarts; i++) begin
       ctrl[1].enable = 1'b0;
@@ -1136,8 +1155,8 @@ module tb_phy_adapt;
       fail($sformatf("late restart: %0d restarts took %0d cycles, round trip %0d", restarts,
                      restart_span, round_trip));
     end
-    $display("tb_phy_adapt: late restart, %0d restarts of side 1 within %0d cycles, round trip %0d",
-             restarts, restart_span, round_trip);
+    $display("tb_phy_adapt: late restart, %0d restarts of side 1 within %0d cycles, round trip %0d, echo delay up to %0d and %0d cycles",
+             restarts, restart_span, round_trip, echo_delay_max[0], echo_delay_max[1]);
 
     // Check that both ends left training on each other's latest flags
     if (retrain_count[0] == counts[0][2]) fail("late restart: side 0 never retrained");
