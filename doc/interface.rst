@@ -310,9 +310,11 @@ A training word is one 256-bit lane word. Byte i is lane bits 8i+7 to 8i.
        all four lanes of one cycle
    * - 18
      - Flags: bit 0 phase (0 TS1, 1 TS2), bit 1 fresh-init, bit 2 re-initialization acknowledge,
-       bit 3 security build, bit 4 engine mode of this port for inbound VC 2, bit 5 restart
-       parity, bit 6 restart acknowledge, bit 7 zero
-   * - 19 to 27
+       bit 3 security build, bit 4 engine mode of this port for inbound VC 2, bits 7:5 zero
+   * - 19
+     - Bits 3:0 restart count of this port, bits 7:4 restart acknowledge (the restart count in
+       the peer's last confirmed words)
+   * - 20 to 27
      - Zero
    * - 28 to 31
      - CRC-32 of bytes 0 to 27, least significant byte in byte 28
@@ -342,15 +344,15 @@ Receive rules
   carries lane number L, reversed when it carries 3-L.
 - Training words are acted on only after eight consecutive counting cycles with equal flags, lane
   order and skews. Cycles with no valid lane do not break the run. A cycle that carries any other
-  lane content ends the run. After a restart a port sends TS1 until it has itself confirmed eight
-  words, which lasts long enough for the peer to confirm that TS1. A peer in resync or active
-  therefore retrains (see Retrain triggers) even when the port moves to TS2 on the peer's older
-  words that were still in the channel.
+  lane content ends the run. After a restart a port sends TS1 for at least 32 cycles and until
+  it has itself confirmed eight words, which lasts long enough for the peer to confirm that
+  TS1. A peer in resync or active therefore retrains (see Retrain triggers) even when the port
+  moves to TS2 on the peer's older words that were still in the channel.
 - A confirmed cycle with a skew above 8 on any lane, or a lane order that is neither straight nor
   reversed, fails training. ``STATUS`` bit 4 is then set until training next completes,
   and ``STATUS`` bits 31:16 shows the measured skews (15 for a skew that cannot be measured). The
   port keeps retrying.
-- Once a TS2 cycle whose restart acknowledge equals the local restart parity has been
+- Once a TS2 cycle whose restart acknowledge equals the local restart count has been
   confirmed, the first aligned cycle with a valid word and no training pattern on any lane is
   half 0 of the first flit, provided that the last aligned cycle with a valid word before it
   carried a training pattern. If flits already run when the lock is confirmed, the port takes no
@@ -364,28 +366,36 @@ Training handshake
 ~~~~~~~~~~~~~~~~~~
 
 1. When enabled, a port enters training (from reset) or retrain (from resync or active) in TS1,
-   inverts its restart parity and clears its receive lock. The parity is 0 after a core reset,
-   so it is 1 in the first training.
-2. It sends TS1 until it has confirmed the peer's training words (TS1 or TS2), then sends TS2.
-   Its re-initialization acknowledge flag is the peer's confirmed fresh-init flag, and 0 until
-   it has confirmed. Its restart acknowledge flag is the restart parity of the peer's last
-   confirmed words.
+   adds one (modulo 16) to its restart count and clears its receive lock. Each of these entries
+   is a restart. The count is 0 after a core reset, so it is 1 in the first training.
+2. It sends TS1 for at least 32 cycles after a restart and until it has confirmed the peer's
+   training words (TS1 or TS2), then sends TS2. Its re-initialization acknowledge flag is the
+   peer's confirmed fresh-init flag, and 0 until it has confirmed. Its restart acknowledge is
+   the restart count of the peer's last confirmed words.
 3. The exit condition holds while the confirmed peer words are TS2, the peer's
    re-initialization acknowledge equals the local fresh-init flag and the peer's restart
-   acknowledge equals the local restart parity. After the condition has held for 32 consecutive
+   acknowledge equals the local restart count. After the condition has held for 32 consecutive
    cycles the port enters resync. If the condition drops, the count restarts.
-4. A confirmed training failure sends the port back to TS1, inverts its restart parity and
-   clears its lock.
+4. A confirmed training failure sends the port back to TS1 with a restart.
 5. A training time-out (see Time-outs) does the same.
+6. Two restarts of a port are at least 32 cycles apart. An enable, a training failure or a
+   training time-out that comes sooner takes effect 32 cycles after the previous restart.
 
 Because the peer must confirm 32 identical TS2 words, and each side requires the other's
 acknowledge to match its own fresh-init flag, both sides decide on the same re-initialization.
 
 The restart acknowledge keeps a port from leaving training, or taking its flit phase, on TS2
 words that the peer sent before it had confirmed the port's words of the latest restart. On a
-long channel such words are still in flight after the restart, and they carry the parity of the
-port's previous training. TS2 from before two restarts of the port carries the current parity
-again, so the rule holds only while a port restarts at most once per round trip of the link.
+long channel such words are still in flight after the restart, and they acknowledge an earlier
+count. A count value is used again only 16 restarts later. Because restarts are at least 32
+cycles apart, TS2 that acknowledges the current count falsely must echo words that the port sent
+before the 15 restarts in between, at least 15 x 32 = 480 cycles before the current restart. The
+rule therefore holds for any number of restarts while the echo delay stays below 480 cycles. The
+echo delay is the time from a port's restart until it confirms peer TS2 that acknowledges it,
+which is both channel delays plus up to 32 cycles on each side to deskew and confirm the words.
+Channel delays of up to 200 cycles each way are covered. The bound assumes that the peer
+confirms the port's words as they arrive. Training words damaged on the peer's receive lanes for
+longer than the margin can hold an old acknowledge in the peer's TS2 beyond it.
 
 Resync and active
 ~~~~~~~~~~~~~~~~~
@@ -542,7 +552,9 @@ clock cycles, and a period of 0 turns it off.
 
 The training timer expires when it has counted ``TRAINING`` cycles in one step. A training
 failure (an illegal lane order or skew) does not restart it, so a port that keeps failing also
-times out. In resync the heartbeat, with its reset value, expires first, and the training timer
+times out. An expiry within 32 cycles of the last restart takes effect 32 cycles after that
+restart (see Training handshake), so with ``TRAINING`` below 32 the time-outs come every 32
+cycles. In resync the heartbeat, with its reset value, expires first, and the training timer
 ends resync only when ``HEARTBEAT`` is 0 or longer than ``TRAINING``.
 
 The replay timer counts only while the port is active, a flit is unacknowledged and no

@@ -70,7 +70,7 @@ valid lane leave the count unchanged, and any other cycle that is not four good 
 with equal aligned flags clears it.
 
 Flit phase is taken once the confirmed peer words are TS2 and their restart acknowledge equals
-``phy_ctl.ts.restart_parity``. The first aligned cycle that carries a valid word and no training
+``phy_ctl.ts.restart_count``. The first aligned cycle that carries a valid word and no training
 pattern on any lane is the first half of the first flit, and from then on the phase toggles on
 every valid aligned cycle. That cycle must follow a training cycle, with only bubbles between.
 A lock confirmed late on the tail of a TS2 run would otherwise start the phase on whichever flit
@@ -83,15 +83,24 @@ Link state machine
 ~~~~~~~~~~~~~~~~~~
 
 ``lmg_lsm`` holds the link state (``lmg_link_e``), a TS1 or TS2 sub-state while training, the
-fresh-init flag, the restart parity and the retrain counters. The restart parity is inverted on
-every entry to TS1 except into the reset state, and the restart acknowledge sent back is the
-parity in the last confirmed peer flags. All its outputs are decoded from registers. The state
-machine waits for the lane adapter's confirmation at every step, and one 20-bit training timer
-bounds each wait. The timer is cleared on every state change, on reaching TS2 and on its own
-expiry, and counts in training, retrain and resync. Its compare with ``TRAINING`` is one 20-bit
-magnitude compare on a register, so it adds no long path. An expiry in training or retrain takes
-the same path as a training failure (back to TS1, restart pulse to clear the lock) and pulses
-``timeout_event``. An expiry in resync is one more retrain trigger and pulses both events.
+fresh-init flag, the four-bit restart count and the retrain counters. The count steps by one on
+every entry to TS1 except into the reset state, and the restart acknowledge sent back is the count
+in the last confirmed peer flags. A five-bit hold counter is loaded with 31 on each such entry and
+counts down to zero. While it runs the port stays in TS1, an enable waits in the reset state, and a
+training time-out waits as well. A training failure confirmed in that time is kept in ``fail_held``
+and acts when the hold ends, because the lock pulses ``phy_status.fail`` only once per confirmation
+run. Restarts are therefore at least ``RestartHoldCycles`` (32) apart. A count value comes back
+only after 16 restarts, so an earlier use of it ended at least 480 cycles (15 x 32) before the
+restart that uses it again. The echo delay measured in the peer restart case is the channel round
+trip plus 45 cycles, so the count cannot wrap within it for channel delays up to 200 cycles each
+way. The hold adds at most 32 cycles to a bring-up that would otherwise lock sooner. All its
+outputs are decoded from registers. The state machine waits for the lane adapter's confirmation at
+every step, and one 20-bit training timer bounds each wait. The timer is cleared on every state
+change, on reaching TS2 and on its own expiry, and counts in training, retrain and resync. Its
+compare with ``TRAINING`` is one 20-bit magnitude compare on a register, so it adds no long path.
+An expiry in training or retrain takes the same path as a training failure (back to TS1, restart
+pulse to clear the lock) and pulses ``timeout_event``. An expiry in resync is one more retrain
+trigger and pulses both events.
 
 The FEC decoder marks an uncorrectable flit three cycles before the CRC checker reports the
 flits around it, so the uncorrectable pulse would overtake the CRC-good pulse of the flit before
@@ -124,6 +133,14 @@ Parameters
      - ``UncorrectableLead``
      - 3
      - Cycles by which ``fec_uncorrectable`` leads the CRC result of the same flit
+   * - ``lmg_phy_pkg``
+     - ``RestartCountBits``
+     - 4
+     - Width of the restart count and its acknowledge (a package constant, fixed by the word format)
+   * - ``lmg_phy_pkg``
+     - ``RestartHoldCycles``
+     - 32
+     - Least time between two restarts and in TS1 after one (a package constant)
 
 Ports of ``lmg_phy_adapt``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -273,19 +290,29 @@ through a lane model with a skew per lane, lane order, bubbles inserted at the s
 to training words. Each side feeds numbered flits into ``tx_half`` while its link sends flits. The
 receiving side checks every half against the flit function and checks that flits arrive in order
 with ``second`` alternating, and it pulses ``rx_ctl.valid`` for every complete flit in place of
-the CRC check. Training words on the lanes are checked against the layout below with CRC values
-from zlib (``gen.py``). The testbench covers every skew 0 to 8 on each lane in both lane orders,
+the CRC check. Training words on the lanes are checked against the specified layout with CRC values
+from zlib (``gen.py``). The generator writes the CRC of each lane and index with zero flags and
+the change made by each of the 16 flag bits, and 256 whole words that the testbench checks its
+sums against. The testbench covers every skew 0 to 8 on each lane in both lane orders,
 16 random skew sets, bubbles at 2 to 5 percent of cycles, software retrain, a flipped fresh-init
 or engine-mode bit with a bad CRC and with a good CRC in seven consecutive words, the heartbeat,
 lock loss, error window and replay triggers, disable and enable, a one-sided reset, an illegal
 lane order and a skew of nine. In the peer restart case one side disables and re-enables its
 link, with new flags, right after the other side leaves training over a long channel
 (``+restart_delay0``, ``+restart_delay1`` and ``+restart_gap`` set the two channel delays and
-the disabled time). The test counts the cycles in which a side is locked on TS2 whose restart
-acknowledge is not the parity it sends, and with ``+restart_expect_stale`` it fails when there
-were none. ``make test`` runs the case at four such channels besides the default one, and ``make
-phy-restart-sweep`` runs it over delays 0, 10, 29, 60 and 100, delays 5, 38 and 80 and gaps 2,
-10, 30 and 70. For the training timer it silences one side: the other side
+the disabled time). With ``+restarts`` set to 2 or 3 the side restarts that many times, with the
+engine-mode flag inverted each time, and the test fails unless the restarts seen on its lanes
+lie within one channel round trip (the sum of the two delays). Both sides must leave training on
+the peer's latest count and engine mode, and every exit from training must acknowledge the count
+that the side sends. The test counts the cycles in which a side is locked on TS2 whose restart
+acknowledge is not the count it sends, and among them those that a one-bit parity would have
+taken as current. With ``+restart_expect_stale`` it fails when there were none of the first, and
+with ``+restart_expect_alias`` when there were none of the second. ``make test`` runs the case at
+four channels with one restart and four with two or three restarts, besides the default one.
+``make phy-restart-sweep`` runs one restart over delays 0, 10, 29, 60 and 100, delays 5, 38 and
+80 and gaps 2, 10, 30 and 70, and two and three restarts over delays 60 and 100, delays 38 and
+80 and gaps 2, 10 and 30. A copy of the RTL that compared only bit 0 of the count failed the
+two-restart points on the exit check. For the training timer it silences one side: the other side
 must time out in TS1 every period plus one cycle, the silent side's own receiver must time out
 in TS2 one period plus one cycle after reaching TS2, and, with the heartbeat off and no good
 flit, a side in resync must retrain with a time-out one period plus one cycle after entering
@@ -306,7 +333,11 @@ period is 0.
    * - Training time-out in TS1, in TS2 and in resync, period 700
      - 701 cycles each
    * - Peer restart sweep (``make phy-restart-sweep``)
-     - 60 of 60 points pass, 30 of them confirm TS2 that predates a restart
+     - 84 of 84 points pass. Of the 60 single-restart points 30 confirm TS2 that predates a
+       restart. Of the 24 points with two or three restarts within one round trip 16 do, and 10
+       confirm older TS2 with the parity of the latest restart
+   * - Echo delay in the sweep, restart to confirmed acknowledge
+     - Channel round trip plus 44 to 45 cycles, at most 225 cycles (delays 100 and 80)
 
 The training word format and the training, resync and re-initialization rules are part of the
 interface specification (section Training and link states).
