@@ -292,6 +292,33 @@ Test                       What it checks                                       
                            count no ``timer_expiry`` from the retrain
                            request to the end of the stay, and count no
                            ``replay`` or ``go_back_n`` during the stay
+``restart_burst``          Channel delay of 100 cycles on every lane (wire      Restart
+                           round trip 202 cycles), ports 0 and 1 only. B port   acknowledge,
+                           1 retrains from active, and once A sends TS2, B      engine mode
+                           restarts twice more by ``PORT_CTRL`` disable and     through
+                           enable, with a new ``engine_mode`` before each       training
+                           restart, ending in engine mode. A changes its own
+                           ``engine_mode`` while it sends TS2, in parallel
+                           with B's last disable. Then A port 1 does the same
+                           with three restarts, ending in link mode, while B
+                           changes to link mode. Restarts are taken from the
+                           transmit lanes (TS1 after idle, TS2 or flits, or
+                           a new restart tag). Each burst must span less than
+                           the wire round trip, the peer's new mode must be
+                           on the wire before the last restart, and at least
+                           40 of the peer's TS2 words sent before the last
+                           restart, with its old mode, must reach the port
+                           after it. Every ``STATUS`` read that shows port 1
+                           active on either tile must show the peer's latest
+                           engine mode (bit 5) and its ``BUILD`` security bit
+                           (bit 6). Then traffic on every VC of port 1 both
+                           ways: with B in engine mode, A's VC 2 carries
+                           contributions of two contexts ranked on ports 0
+                           and 1 and one non-contribution, counted once in
+                           ``vc2_discard`` and ``DISCARDS``. With B in link
+                           mode, A's VC 2 messages reach B's ``m_axis``.
+                           Exact delivery, every result checked, and no
+                           retrain of port 1 after both ends were active
 ========================== ==================================================== ================
 
 Resets
@@ -774,6 +801,8 @@ Retrain by each trigger, at and beside its limit     ``lsm_error_window``, ``lsm
                                                      ``lsm_sw_peer``
 Training time-out interrupt, engine stalled          ``lsm_train_timeout``
 Training time-out in resync, interrupt, recovery     ``lsm_resync_timeout``
+Two and three restarts within one round trip         ``restart_burst``
+Peer's stale TS2 in the channel after a restart      ``restart_burst``
 Flits unacknowledged through a resync stay           ``lsm_resync_timeout``
 Receive buffers more than half full at a core reset  ``reset_credit_hold_a``, ``reset_credit_hold_b``
 Receive buffers more than half full at a retrain     ``retrain_credit_hold``

@@ -2389,6 +2389,7 @@ module tb_top;
   `include "tb_tests_corner.svh"
   `include "tb_tests_random.svh"
   `include "tb_tests_lsm.svh"
+  `include "tb_tests_restart.svh"
 
   //--------------------------------------------------------------------------------------------
   // Start-up and test selection
@@ -2530,6 +2531,7 @@ module tb_top;
   `LMG_TEST_PROCESS("lsm_replay_limit", test_lsm_replay_limit())
   `LMG_TEST_PROCESS("lsm_sw_peer", test_lsm_sw_peer())
   `LMG_TEST_PROCESS("lsm_resync_timeout", test_lsm_resync_timeout())
+  `LMG_TEST_PROCESS("restart_burst", test_restart_burst())
   initial begin
     int unsigned run_seed;
     wait (test_go);

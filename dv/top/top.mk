@@ -22,7 +22,7 @@ TOP_RTL_LIST := $(if $(TOP_RTL_F),$(TOP_RTL_F),$(TOP_BUILD)/rtl_local.f)
 TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/lmg_tb_random.sv dv/top/lmg_tb_cover.sv \
   dv/top/tb_top.sv
 TOP_TB_INC := dv/top/tb_tests_mut.svh dv/top/tb_tests_sec.svh dv/top/tb_tests_corner.svh \
-  dv/top/tb_tests_random.svh dv/top/tb_tests_lsm.svh
+  dv/top/tb_tests_random.svh dv/top/tb_tests_lsm.svh dv/top/tb_tests_restart.svh
 TOP_DPI_SRC := dv/top/lmg_ref_dpi.c dv/top/lmg_ref_aes.c
 
 # Compile the reduction lane and the AES pipeline once for all their instances. Verilator 5.052
@@ -46,7 +46,7 @@ TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles laten
   lsm_sw_peer lsm_resync_timeout
 TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_port_mask \
   red_vc2_mixed red_throughput red_error_seeds red_residue red_bad_checksum corner_rank0_held \
-  corner_residue_last lsm_train_timeout red_reinit_held
+  corner_residue_last lsm_train_timeout red_reinit_held restart_burst
 TOP_TESTS_LONG := gbn_1e3
 # Constrained-random regression, one test per seed (random_regress_sN runs seed N). Seed 52
 # is a known failure.
