@@ -16,12 +16,14 @@
   bit restart_watch;
   restart_tx_e restart_kind[NumTiles];
   logic [7:0] restart_flags[NumTiles];
+  logic [3:0] restart_count[NumTiles];
   longint restart_stamps[NumTiles][$];
   restart_tx_e restart_sent[NumTiles][longint];
   logic [7:0] restart_sent_flags[NumTiles][longint];
 
-  function automatic logic [7:0] restart_tag(logic [7:0] flags);
-    return {7'd0, flags[5]};
+  // Restart count of the sender, byte 19 bits 3:0
+  function automatic logic [3:0] restart_tag(logic [LaneBits-1:0] word);
+    return word[155:152];
   endfunction
 
   /* verilator lint_off BLKSEQ */  // read by the test tasks
@@ -38,10 +40,10 @@
         else kind = TxFlit;
 
         // A restart is TS1 after anything else, or TS1 with a new restart tag
-        if (kind == TxTs1 && (restart_kind[t] != TxTs1 || restart_tag(flags) != restart_tag(restart_flags[t]))) begin
+        if (kind == TxTs1 && (restart_kind[t] != TxTs1 || restart_tag(word) != restart_count[t])) begin
           restart_stamps[t].push_back(cycle);
-          lmg_tb_log::info($sformatf("restart_burst: tile %s port %0d restart at cycle %0d, flags %02h after %s",
-                                     tile_name(t), RestartPort, cycle, flags, restart_kind[t].name()));
+          lmg_tb_log::info($sformatf("restart_burst: tile %s port %0d restart at cycle %0d, flags %02h, count %0d after %s",
+                                     tile_name(t), RestartPort, cycle, flags, restart_tag(word), restart_kind[t].name()));
         end
         if (kind == TxTs2 && restart_kind[t] != TxTs2) begin
           lmg_tb_log::info($sformatf("restart_burst: tile %s port %0d TS2 from cycle %0d, flags %02h",
@@ -51,6 +53,7 @@
         restart_sent_flags[t][cycle] = flags;
         restart_kind[t] = kind;
         if (kind != TxIdle) restart_flags[t] = flags;
+        if (kind == TxTs1 || kind == TxTs2) restart_count[t] = restart_tag(word);
       end
     end
   end
@@ -63,6 +66,7 @@
       restart_sent_flags[t].delete();
       restart_kind[t] = TxFlit;
       restart_flags[t] = '0;
+      restart_count[t] = '0;
     end
     restart_watch = 1'b1;
   endtask
