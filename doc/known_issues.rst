@@ -160,16 +160,19 @@ Weaknesses found by reasoning or probes
   measured before these changes, and ``make gatesim-lmg_red_out`` has not been run since the
   checksum change.
 
-* The lane lock of ``lmg_phy_adapt`` now judges training word flags per index after lane
-  alignment, and training words now carry a restart parity and a restart acknowledge that
-  ``lmg_lsm`` and the deskew of ``lmg_phy_adapt`` check. ``make gatesim``, ``make
-  gatesim-top`` and the layout of ``lmg_lsm`` were run again with these changes and pass. The
-  figures of both units after synthesis alone and the tile figure of ``make synth`` (commit
-  ``aedc5ba``) were measured on the RTL before them.
-* The restart parity is one bit. A port that restarts training twice within one round trip of
-  the link, which takes a training failure, a training time-out shorter than the round trip or
-  two enables in that time, can again leave training on TS2 that its peer sent before either
-  restart. No test restarts a port twice within a round trip.
+* Training words carry a four-bit restart count and its acknowledge, and ``lmg_lsm`` spaces
+  restarts by 32 cycles. The figures of ``lmg_lsm`` and ``lmg_phy_adapt`` after synthesis and
+  layout, the tile figure of ``make synth`` and the gate-level runs were measured before this
+  change (the lane lock keeps about 400 more flops of training word history).
+* The restart count covers a channel delay of up to 200 cycles each way only while the peer
+  confirms training words as they arrive. If the peer's receive lanes damage training words for
+  longer than that margin (about 250 cycles on the longest channels of ``make
+  phy-restart-sweep``) while it keeps sending TS2, its acknowledge can stay old long enough for
+  the count to come round. A nonzero training time-out limits how long that can last. No test
+  covers it, and channel delays above 100 cycles have not been simulated.
+* In ``make phy-restart-sweep`` the points with three restarts within a round trip never
+  produced stale TS2 that a one-bit parity would have accepted, so they check the spacing and
+  the final flags only. The points with two restarts do produce such words.
 
 * The stream register of ``lmg_sec_rx``, which keeps the last word read from its stream banks,
   adds 1,792 flops per port, and the security build has not been synthesized or timed with it.
