@@ -452,9 +452,10 @@ joins to the cell pins when it ignores the checks.
 
 The macro models of the platform are not used. ``fakeram7_64x256`` is a black box there, and
 the models of ``fakeram7_256x256`` and ``fakeram7_2048x39`` stop Icarus with a syntax error at
-the ``*>`` path of their specify block. They also behave unlike the macro that the mapping
-assumes: a write ORs the data into the old word, and the output goes to X while ``ce_in`` is
-low. The models in ``syn/models/`` hold their output as described under RAM mapping.
+the ``*>`` path of their specify block. They also write unlike the macro that the mapping
+assumes, because a write ORs the data into the old word. The models in ``syn/models/`` write
+the whole word and drive X on ``rd_out`` after every edge that is not a read, as described under
+RAM mapping, so a netlist that relies on a held word reads X and fails its testbench.
 
 The last run of ``make gatesim`` was made on commit ``aedc5ba`` of main, which has the aligned
 flag check of the lane lock and the in-order parameter of ``lmg_rx_order``. It started from an
@@ -486,6 +487,39 @@ words of their gate-level testbenches. It synthesized every unit again and every
 ``GATESIM_UNITS``, the four new ones included, passed. ``lmg_red_out`` passed again on its own
 (``make gatesim-lmg_red_out``) after its residue count changed. The table above keeps the
 figures of the run on ``aedc5ba``.
+
+The units below were run again on commit ``220c49a`` of main, in which the macro models and the
+behavioural array of ``lmg_ram_1p`` drive X after every edge that is not a read and
+``lmg_red_out`` counts the result checksum mismatch of every issued beat. Each target was run
+alone as ``make gatesim-UNIT NUM_CORES=2`` from an empty ``build/``, so it synthesized its unit
+first, and every unit passed with its testbench unchanged. ``lmg_replay`` is the only one of
+these units with macros, and both flits that it replayed matched their accepted bodies, so its
+replay path takes the word in the cycle after the read. The time is that of the whole target
+(synthesis, compile and run), and the peak is that of the largest process. ``lmg_lsm``,
+``lmg_phy_adapt`` and ``lmg_red_ctx`` at 16 contexts were not run on this commit. Note that
+``tb_gate_red_out`` sends FP32 beats only, so the new checksum count of ``lmg_red_out`` is not
+exercised at gate level.
+
+=========================== =================== ========= ======= ======= ======= ======
+Unit (``make gatesim-X``)   Cells               Synthesis Clock   Target  Peak    Result
+                                                          edges
+=========================== =================== ========= ======= ======= ======= ======
+``lmg_apb_bridge``          565                 2 s       148     6 s     172 MB  PASS
+``lmg_regs``                21,668              41 s      50      50 s    299 MB  PASS
+``lmg_crc``                 31,164              91 s      61      102 s   345 MB  PASS
+``lmg_crc_check``           40,376              85 s      58      98 s    439 MB  PASS
+``lmg_fec``                 10,501              15 s      48      20 s    183 MB  PASS
+``lmg_fec_decode``          45,844              40 s      49      50 s    487 MB  PASS
+``lmg_red_lane``            7,424               18 s      69      23 s    193 MB  PASS
+``lmg_rx_unpack``           15,940              30 s      18      35 s    225 MB  PASS
+``lmg_red_out``             17,294              24 s      68      31 s    204 MB  PASS
+``lmg_replay``              13,972 and 8 macros 40 s      352     49 s    196 MB  PASS
+=========================== =================== ========= ======= ======= ======= ======
+
+The same testbenches passed on the RTL of the same commit, for the same ten units, in 100 s::
+
+   make gatesim-rtl GATESIM_UNITS="lmg_apb_bridge lmg_regs lmg_crc lmg_crc/check lmg_fec \
+     lmg_fec/decode lmg_red_lane lmg_rx_unpack lmg_red_out lmg_replay"
 
 The whole tile is not simulated at gate level, because it is too large for Icarus. Its joined
 netlist will hold at least 5.3 million cells (see Bottom-up run of the tile), and the top-level
