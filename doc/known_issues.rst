@@ -157,8 +157,9 @@ Weaknesses found by reasoning or probes
 
 * ``lmg_red_out`` counts the residue error and the result checksum mismatch of every issued
   beat, also one that a rewind has made stale. Its figures after synthesis and layout were
-  measured before these changes, and ``make gatesim-lmg_red_out`` has not been run since the
-  checksum change.
+  measured before these changes, and ``make gatesim-lmg_red_out`` passes with the checksum
+  change (commit ``220c49a``), but its testbench sends FP32 beats only and does not exercise the
+  checksum count.
 
 * Training words carry a four-bit restart count and its acknowledge, and ``lmg_lsm`` spaces
   restarts by 32 cycles. The figures of ``lmg_lsm`` and ``lmg_phy_adapt`` after synthesis and
@@ -177,8 +178,9 @@ Weaknesses found by reasoning or probes
 * The stream register of ``lmg_sec_rx``, which keeps the last word read from its stream banks,
   adds 1,792 flops per port, and the security build has not been synthesized or timed with it.
 * The simulation models of the RAM wrapper now drive X after every clock edge that is not a
-  read. The gate-level tests (``make gatesim`` and ``make gatesim-top``) have not been run with
-  them. The RAM stand-ins of the replay and receive ordering proofs still hold their read data
+  read. ``make gatesim-UNIT`` passes with them on commit ``220c49a`` for every unit of
+  ``GATESIM_UNITS`` except ``lmg_lsm``, ``lmg_phy_adapt`` and ``lmg_red_ctx`` at 16 contexts.
+  ``make gatesim-top`` has not been run with them. The RAM stand-ins of the replay and receive ordering proofs still hold their read data
   between reads, so those proofs assume more of the RAM than the wrapper guarantees.
 * Paths between the leaves of the reduction engine that are still long after synthesis, by
   reading of the RTL, and have not been cut: the gate drives ``commit_valid``, ``rd_valid``

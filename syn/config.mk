@@ -101,6 +101,12 @@ LMG_PORT_LATENCY_lmg_fec/decode = 238
 LMG_PORT_LATENCY_lmg_crc/base = 177
 # lmg_crc checker: 213.5 ps at BC (313.3 ps at WC), measured on commit ca4ec69
 LMG_PORT_LATENCY_lmg_crc/check = 213
+# lmg_rx_unpack: 193.0 ps at BC (295.4 ps at WC), measured on commit ca4ec69
+LMG_PORT_LATENCY_lmg_rx_unpack/base = 193
+# lmg_regs: 146.9 ps at BC (224.9 ps at WC), measured on commit ca4ec69
+LMG_PORT_LATENCY_lmg_regs/base = 146
+# lmg_apb_bridge: 39.8 ps at BC (75.9 ps at WC), measured on commit ca4ec69
+LMG_PORT_LATENCY_lmg_apb_bridge/base = 39
 
 ifeq ($(LMG_LAYOUT),1)
 LMG_UNIT := $(DESIGN_NAME)/$(or $(FLOW_VARIANT),base)
