@@ -26,7 +26,8 @@ Class                         Role
                               ``s_vc_ready`` is high, holds each beat until TREADY, sets the
                               start bit on first beats, and draws lengths of 1 to 32 granules
                               and random VCs. Knobs add gaps, rounded TKEEP, over-long messages,
-                              messages cut by the next start, and beats without a start.
+                              messages cut by the next start, and beats without a start. Predicts
+                              the port's ``framing_error`` and ``overlength`` counts.
 ``lmg_axis_sink``             Takes one ``m_axis`` with random TREADY and per-VC
                               ``m_vc_ready``, held low or toggled. Checks the start bit, TKEEP,
                               the error bit, that a beat is not withdrawn before TREADY, and
@@ -166,13 +167,25 @@ Test                       What it checks                                       
                                                                                 review row 4
 ``axis_rules``             TKEEP rounding, over-long cut, cut by start, beat    AXI4-Stream
                            without start; exact counts, IRQ_STATUS, IRQ pin     rules, cut
-                           and W1C. Every cut must carry a mark in the flit     mark
-                           of its last granule or the next, a replay the
-                           same mark, and its error-marked last beat must
-                           leave ``m_axis`` within 22 cycles in which
-                           ``m_axis`` was idle after that flit's first lane
-                           word arrived. Fails unless cuts occurred and
-                           every one was timed
+                           and W1C. Every cut, the over-long ones included,     mark
+                           must carry a mark in the flit of its last granule
+                           or the next, a replay the same mark, and its
+                           error-marked last beat must leave ``m_axis``
+                           within 22 cycles in which ``m_axis`` was idle
+                           after that flit's first lane word arrived. Fails
+                           unless cuts occurred and every one was timed
+``axis_tlast32``           On every VC, each on a port of its own: 32           Over-long
+                           granules with TLAST arrive whole without the error   rule, cut
+                           bit. 32 granules without TLAST and then a start      mark
+                           beat, or two more beats up to TLAST, arrive as the
+                           32 granules with the error bit after a cut mark,
+                           the next message whole, and count once in
+                           ``framing_error`` or ``overlength``. Both cuts are
+                           repeated, with the message ahead made longer,
+                           until the monitor sees one start in the second
+                           half of a flit and split the beat of its 32nd
+                           granule between two flits. Fails unless every
+                           case arose
 ``regs``                   ID, BUILD, SCRATCH, reset values, unmapped           Register map
                            addresses, counters count and clear
 ``idle_gaps``              Messages with idle gaps in both directions; NAK,     Review row 5
@@ -572,7 +585,8 @@ Class                       What is drawn, and the constraints that keep it lega
 =========================== =========================================================================
 
 Besides the scoreboard and the model, the test fails if any message is not accepted and
-delivered exactly, if the results checked differ from the chunks times the four ports, if a
+delivered exactly, if ``framing_error`` or ``overlength`` of any port differs from the count
+that its source predicts, if the results checked differ from the chunks times the four ports, if a
 reduction counter is off (``RESIDUES`` must equal the armed errors that issued), or if a fault
 kind that was drawn never happened on any channel. A short run can drain before a rare fault
 fires, so after the drain the faults stay on, for at most 40,000 cycles, until every drawn

@@ -161,9 +161,14 @@ package lmg_tb_pkg;
     bit end_released;
     bit kept_predicted;
     bit lost_predicted;
+    int wire_start_slot;
+    int wire_seq[$];
+    bit delivered;
+    bit delivered_error;
 
     function new();
       id = next_id++;
+      wire_start_slot = -1;
       last_keep_bytes = GranuleBytes;
       cut_beats = 0;
       strict = 1'b1;
@@ -175,23 +180,44 @@ package lmg_tb_pkg;
       return (payload.size() + BeatGranules - 1) / BeatGranules;
     endfunction
 
-    function bit is_cut();
+    // Ended by the start beat of the next message instead of TLAST
+    function bit start_cut();
       return cut_beats > 0 && cut_beats < full_beats();
     endfunction
 
     function int beats();
-      return is_cut() ? cut_beats : full_beats();
+      return start_cut() ? cut_beats : full_beats();
     endfunction
 
-    // Granules the receiver must deliver: cut at the next start, ended at 32
+    function int sent_granules();
+      return start_cut() ? cut_beats * BeatGranules : payload.size();
+    endfunction
+
+    // A message whose 32nd granule arrives without TLAST is cut there as well, so only a
+    // message that ends with TLAST within 32 granules is delivered without the error bit
+    function bit is_cut();
+      return start_cut() || sent_granules() > MaxMsgGranules;
+    endfunction
+
+    // Granules the receiver must deliver: cut at the next start or at 32
     function granule_q_t expected();
       granule_q_t g;
       int n;
-      n = payload.size();
-      if (is_cut()) n = cut_beats * BeatGranules;
+      n = sent_granules();
       if (n > MaxMsgGranules) n = MaxMsgGranules;
       for (int i = 0; i < n; i++) g.push_back(payload[i]);
       return g;
+    endfunction
+
+    // Port counts at s_axis: the start beat that cuts it, or its dropped tail once per message.
+    // A start beat among the dropped beats is not counted.
+    function int framing_count();
+      if (orphan) return beats();
+      return int'(start_cut() && sent_granules() <= MaxMsgGranules);
+    endfunction
+
+    function int overlength_count();
+      return int'(!orphan && sent_granules() > MaxMsgGranules);
     endfunction
 
     function string describe();
@@ -678,6 +704,8 @@ package lmg_tb_pkg;
         if (same(g, want) && err == want_err) begin
           void'(expect_q[s].pop_front());
           delivered++;
+          m.delivered = 1'b1;
+          m.delivered_error = err;
           if (m.lost_predicted) lmg_tb_log::fail($sformatf("%s delivered, but its re-initialization dropped it", m.describe()));
           if (cut_check && want_err) check_cut_bound(m, cyc, sink_busy);
           return;
@@ -988,6 +1016,8 @@ package lmg_tb_pkg;
     logic [3:0] lengths_seen[NumVcs];
     longint idle_until;
     int serial;
+    int framing_predicted;
+    int overlength_predicted;
 
     function new(int tile_index, int port_index, longint unsigned seed);
       tile = tile_index;
@@ -1054,7 +1084,7 @@ package lmg_tb_pkg;
       bit last;
       r = '0;
       r.tvalid = 1'b1;
-      last = !m.is_cut() && b == m.full_beats() - 1;
+      last = !m.start_cut() && b == m.full_beats() - 1;
       for (int i = 0; i < BeatGranules; i++) begin
         int gi;
         gi = b * BeatGranules + i;
@@ -1080,10 +1110,13 @@ package lmg_tb_pkg;
       presenting = 1'b0;
     endfunction
 
+    // Drop everything queued; the tile behind is reset, which clears its counters
     function void flush();
       abort();
       for (int v = 0; v < NumVcs; v++) vcq[v].delete();
       gen_remaining = 0;
+      framing_predicted = 0;
+      overlength_predicted = 0;
     endfunction
 
     function void step(longint cyc, logic [NumVcs-1:0] vc_ready, lmg_axis_rsp_t rsp,
@@ -1110,6 +1143,8 @@ package lmg_tb_pkg;
             sb.accepted(cur, cyc);
             if (probe != null) probe.note_accept(cur.payload[0], cyc);
             accepted_msgs++;
+            framing_predicted += cur.framing_count();
+            overlength_predicted += cur.overlength_count();
           end
           beat++;
           presenting = 1'b0;
@@ -1432,7 +1467,11 @@ package lmg_tb_pkg;
           cut_open[d.vc] = 1'b1;
           cut_msg[d.vc] = null;
           if (g[127:112] == MsgMagic && sb.wire_msgs.exists(msg_key(g))) cut_msg[d.vc] = sb.wire_msgs[msg_key(g)];
+          if (cut_msg[d.vc] != null) cut_msg[d.vc].wire_start_slot = s;
         end
+
+        // Note the flit of every granule of a known message
+        if (cut_open[d.vc] && cut_msg[d.vc] != null) cut_msg[d.vc].wire_seq.push_back(seq);
         cut_last_seq[d.vc] = seq;
         if (d.eom) cut_open[d.vc] = 1'b0;
       end

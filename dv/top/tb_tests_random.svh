@@ -186,6 +186,21 @@
       lmg_tb_log::fail("random_regress: not every message was accepted and delivered");
     end
     if (sb.lost != 0 || sb.truncated != 0) lmg_tb_log::fail("random_regress: messages lost without a reset");
+
+    // Cuts and over-long tails at every s_axis, as the sources predict them
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        logic [31:0] framing;
+        logic [31:0] overlength;
+        read_counter(t, p, CntFramingError, framing);
+        read_counter(t, p, CntOverlength, overlength);
+        if (framing != 32'(src[t][p].framing_predicted) || overlength != 32'(src[t][p].overlength_predicted)) begin
+          lmg_tb_log::fail($sformatf("random_regress: tile %s port %0d framing_error %0d overlength %0d, expected %0d and %0d",
+                                     tile_name(t), p, framing, overlength, src[t][p].framing_predicted,
+                                     src[t][p].overlength_predicted));
+        end
+      end
+    end
     if (cfg.reduction) begin
       if (red.results_checked != total_chunks(list) * NumPorts) begin
         lmg_tb_log::fail($sformatf("random_regress: %0d results checked, expected %0d", red.results_checked,

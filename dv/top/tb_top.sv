@@ -1350,8 +1350,14 @@ module tb_top;
     if (value != 32'(partial)) lmg_tb_log::fail($sformatf("tkeep_error %0d, expected %0d", value, partial));
     read_counter(TileA, 0, CntOverlength, value);
     if (value != 32'(overlong)) lmg_tb_log::fail($sformatf("overlength %0d, expected %0d", value, overlong));
+    if (value != 32'(src[TileA][0].overlength_predicted)) begin
+      lmg_tb_log::fail($sformatf("overlength %0d, model %0d", value, src[TileA][0].overlength_predicted));
+    end
     read_counter(TileA, 0, CntFramingError, value);
     if (value != 32'(cuts)) lmg_tb_log::fail($sformatf("framing_error port 0 %0d, expected %0d cuts", value, cuts));
+    if (value != 32'(src[TileA][0].framing_predicted)) begin
+      lmg_tb_log::fail($sformatf("framing_error port 0 %0d, model %0d", value, src[TileA][0].framing_predicted));
+    end
     read_counter(TileA, 1, CntFramingError, value);
     if (value != 32'(orphans)) lmg_tb_log::fail($sformatf("framing_error port 1 %0d, expected %0d", value, orphans));
     reg_read(TileA, port_reg(0, RegIrqStatus), value);
@@ -1366,12 +1372,15 @@ module tb_top;
     lmg_tb_log::info($sformatf("axis_rules: %0d cut messages delivered with the error bit, marks %0d in the flit of the last granule and %0d in the next, at most %0d idle m_axis cycles after the mark arrived (limit %0d)",
                                sb.cut_checked, chan[TileA][0].marks[0], chan[TileA][0].marks[1], sb.cut_idle_max,
                                sb.cut_idle_limit));
-    if (cuts == 0) lmg_tb_log::fail("axis_rules: no message was cut");
-    if (sb.cut_checked != longint'(cuts)) begin
-      lmg_tb_log::fail($sformatf("axis_rules: %0d cut messages timed against their mark, %0d cut", sb.cut_checked, cuts));
+    // An over-long message is cut at its 32nd granule like one cut by a start beat
+    if (cuts == 0 || overlong == 0) lmg_tb_log::fail("axis_rules: no message was cut");
+    if (sb.cut_checked != longint'(cuts + overlong)) begin
+      lmg_tb_log::fail($sformatf("axis_rules: %0d cut messages timed against their mark, %0d cut and %0d over-long",
+                                 sb.cut_checked, cuts, overlong));
     end
-    if (chan[TileA][0].marks[0] + chan[TileA][0].marks[1] != longint'(cuts)) begin
-      lmg_tb_log::fail($sformatf("axis_rules: %0d cut marks on the wire, %0d cuts", chan[TileA][0].marks[0] + chan[TileA][0].marks[1], cuts));
+    if (chan[TileA][0].marks[0] + chan[TileA][0].marks[1] != longint'(cuts + overlong)) begin
+      lmg_tb_log::fail($sformatf("axis_rules: %0d cut marks on the wire, %0d cuts and %0d over-long",
+                                 chan[TileA][0].marks[0] + chan[TileA][0].marks[1], cuts, overlong));
     end
     if (chan[TileA][0].marks[0] == 0 || chan[TileA][0].marks[1] == 0) begin
       lmg_tb_log::fail("axis_rules: cut marks were not sent in both places");
@@ -2389,6 +2398,7 @@ module tb_top;
   `include "tb_tests_corner.svh"
   `include "tb_tests_random.svh"
   `include "tb_tests_lsm.svh"
+  `include "tb_tests_axis.svh"
 
   //--------------------------------------------------------------------------------------------
   // Start-up and test selection
@@ -2475,6 +2485,7 @@ module tb_top;
   `LMG_TEST_PROCESS("skew_bubbles", test_skew_bubbles())
   `LMG_TEST_PROCESS("latency", test_latency())
   `LMG_TEST_PROCESS("axis_rules", test_axis_rules())
+  `LMG_TEST_PROCESS("axis_tlast32", test_axis_tlast32())
   `LMG_TEST_PROCESS("regs", test_regs())
   `LMG_TEST_PROCESS("fec_bitflip", test_fec_bitflip())
   `LMG_TEST_PROCESS("replay_random", test_replay_random())

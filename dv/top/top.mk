@@ -22,7 +22,7 @@ TOP_RTL_LIST := $(if $(TOP_RTL_F),$(TOP_RTL_F),$(TOP_BUILD)/rtl_local.f)
 TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/lmg_tb_random.sv dv/top/lmg_tb_cover.sv \
   dv/top/tb_top.sv
 TOP_TB_INC := dv/top/tb_tests_mut.svh dv/top/tb_tests_sec.svh dv/top/tb_tests_corner.svh \
-  dv/top/tb_tests_random.svh dv/top/tb_tests_lsm.svh
+  dv/top/tb_tests_random.svh dv/top/tb_tests_lsm.svh dv/top/tb_tests_axis.svh
 TOP_DPI_SRC := dv/top/lmg_ref_dpi.c dv/top/lmg_ref_aes.c
 
 # Compile the reduction lane and the AES pipeline once for all their instances. Verilator 5.052
@@ -36,8 +36,8 @@ TOP_VFLAGS := --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
   $(TOP_HIER_$(TOP_CFG)) $(COVERAGE_VFLAGS) dv/lmg_tb.vlt
 
 # Tests of each build; the reduction tests need the engine, the sec_ tests need security
-TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles latency axis_rules regs \
-  fec_bitflip replay_random acknak_loss burst12 burst40 goodput nak_latency \
+TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles latency axis_rules axis_tlast32 \
+  regs   fec_bitflip replay_random acknak_loss burst12 burst40 goodput nak_latency \
   retrain_mid_traffic retrain_mid_replay retrain_noisy reset_core_mid_traffic \
   reset_core_mid_message reset_credit_hold_a reset_credit_hold_b retrain_credit_hold \
   reset_apb_alone reset_first_access reset_apb_in_core_reset idle_gaps corner_wrap_replay \
