@@ -533,7 +533,7 @@ Constrained-random regression
 The test ``random_regress`` draws a whole configuration with ``randomize()``, prints it, and
 runs it under the scoreboard and the reduction model. ``make test`` runs it in the default build
 as ``random_regress_s1`` to ``random_regress_s8``, where ``random_regress_sN`` runs seed ``N``
-whatever ``+seed`` says, and at the probe seeds 52 and 81, which are known failures.
+whatever ``+seed`` says, and at the probe seeds 52 and 81, which found faults that are now fixed.
 ``random_regress`` alone takes its seed from ``+seed``, so you can try a new seed with ``make
 top-run-random_regress TOP_SEED=N`` and keep it as a new list entry once it is worth keeping. The seed also reseeds every source, sink, channel and accelerator, so a run
 is repeated exactly from its seed.
@@ -640,7 +640,9 @@ seed 81 and of ``red_residue`` at seed 12 came from armed beats that a rewind ha
 whose residue error the engine dropped with their result. Now that the residue error of every
 issued beat is counted, ``random_regress`` at seed 81 counts both of its issued arms, and
 ``red_residue`` at seeds 1 and 7 to 12 counts every arm that issued (2 or 4 of 6). Seed 52
-remains a known failure.
+failed because a message of exactly 32 granules without TLAST, followed by a start beat, was
+delivered without the error bit. Since a message is cut at its 32nd granule without TLAST
+(interface specification, section Messages and AXI4-Stream), seed 52 passes.
 Run at seed 3 with ``+verilator+seed+1`` and ``+verilator+seed+3``, and as
 ``random_regress_s3``, ``random_regress`` gave the same log line for line, apart from the
 printed state of the process RNG.

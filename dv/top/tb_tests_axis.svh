@@ -124,20 +124,24 @@
       cut_messages++;
 
       // The same two cuts starting late in a flit, so that the beat with the 32nd granule is
-      // split between two flits. The packer decides the slot, so the length of the message
-      // ahead is moved until the monitor sees the start there.
+      // split between two flits. The packer decides the slot, so the granules sent ahead are
+      // moved until the monitor sees the start there. Past the first flit of a burst the
+      // packer fills flits whole, so the messages ahead are long.
       for (int tail = 0; tail < 2; tail++) begin
         int ahead;
         bit done;
-        ahead = 12;
+        string kind;
+        kind = tail != 0 ? "tail" : "start";
+        ahead = 34;
         done = 1'b0;
         for (int attempt = 0; attempt < 12 && !done; attempt++) begin
-          lmg_msg lead;
-          what = $sformatf("VC %0d 32 then %s, crossing, %0d ahead", v, tail ? "tail" : "start", ahead);
-          lead = src[TileA][p].data_message(lmg_vc_e'(v), ahead);
+          string note;
+          what = $sformatf("VC %0d 32 then %s, crossing, %0d ahead", v, kind, ahead);
           batch.delete();
-          batch.push_back(lead);
-          if (tail) begin
+          for (int left = ahead; left > 0; left -= MaxMsgGranules) begin
+            batch.push_back(src[TileA][p].data_message(lmg_vc_e'(v), left > MaxMsgGranules ? MaxMsgGranules : left));
+          end
+          if (tail != 0) begin
             m = src[TileA][p].data_message(lmg_vc_e'(v), MaxMsgGranules + 2 * BeatGranules);
             batch.push_back(m);
             tlast32_send(what, p, batch, 0, 1);
@@ -152,19 +156,20 @@
           tlast32_expect_cut(what, m);
           cut_messages++;
           done = tlast32_crosses(m);
+          note = done ? ", crossing" : "";
           lmg_tb_log::info($sformatf("axis_tlast32: %s: start slot %0d, granules 25 and 32 in seq %0d and %0d, mark lag %0d%s",
                                      what, m.wire_start_slot, m.wire_seq[MaxMsgGranules-BeatGranules],
-                                     m.wire_seq[MaxMsgGranules-1], m.mark_lag, done ? ", crossing" : ""));
+                                     m.wire_seq[MaxMsgGranules-1], m.mark_lag, note));
 
           // Aim the next start at slot 12
           if (!done) begin
             int shift;
             shift = (12 - m.wire_start_slot + NumSlots) % NumSlots;
             ahead += shift == 0 ? 1 : shift;
-            if (ahead > MaxMsgGranules) ahead -= 2 * NumSlots;
+            if (ahead > 3 * MaxMsgGranules) ahead -= 2 * NumSlots;
           end
         end
-        if (!done) lmg_tb_log::fail($sformatf("axis_tlast32: VC %0d: no %s cut crossed a flit boundary", v, tail ? "tail" : "start"));
+        if (!done) lmg_tb_log::fail($sformatf("axis_tlast32: VC %0d: no %s cut crossed a flit boundary", v, kind));
         crossed++;
       end
     end

@@ -188,6 +188,20 @@
     if (sb.lost != 0 || sb.truncated != 0) lmg_tb_log::fail("random_regress: messages lost without a reset");
 
     // Cuts and over-long tails at every s_axis, as the sources predict them
+    begin
+      longint framing_total;
+      longint overlength_total;
+      framing_total = 0;
+      overlength_total = 0;
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          framing_total += longint'(src[t][p].framing_predicted);
+          overlength_total += longint'(src[t][p].overlength_predicted);
+        end
+      end
+      lmg_tb_log::info($sformatf("random_regress: %0d framing errors and %0d over-long messages expected at s_axis",
+                                 framing_total, overlength_total));
+    end
     for (int t = 0; t < NumTiles; t++) begin
       for (int p = 0; p < NumPorts; p++) begin
         logic [31:0] framing;

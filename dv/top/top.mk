@@ -48,8 +48,7 @@ TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_
   red_vc2_mixed red_throughput red_error_seeds red_residue red_bad_checksum corner_rank0_held \
   corner_residue_last lsm_train_timeout red_reinit_held
 TOP_TESTS_LONG := gbn_1e3
-# Constrained-random regression, one test per seed (random_regress_sN runs seed N). Seed 52
-# is a known failure.
+# Constrained-random regression, one test per seed (random_regress_sN runs seed N)
 TOP_TESTS_RANDOM := $(addprefix random_regress_s,1 2 3 4 5 6 7 8 52 81)
 # Seeds whose bring-up has a peer restart next to a training exit. They were drawn before the
 # drawing process was seeded, so each replays its old draw from the process RNG state that the
