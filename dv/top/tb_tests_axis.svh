@@ -67,6 +67,8 @@
   task automatic test_axis_tlast32();
     int cut_messages;
     int crossed;
+    int data_slots;
+    data_slots = TbCfg.EnableSec ? NumSlots - 1 : NumSlots;
     set_channels(16, 0, 1'b0);
     bring_up(1'b0);
 
@@ -161,12 +163,12 @@
                                      what, m.wire_start_slot, m.wire_seq[MaxMsgGranules-BeatGranules],
                                      m.wire_seq[MaxMsgGranules-1], m.mark_lag, note));
 
-          // Aim the next start at slot 12
+          // Aim the next start at the second slot from the end
           if (!done) begin
             int shift;
-            shift = (12 - m.wire_start_slot + NumSlots) % NumSlots;
+            shift = (data_slots - 2 - m.wire_start_slot + data_slots) % data_slots;
             ahead += shift == 0 ? 1 : shift;
-            if (ahead > 3 * MaxMsgGranules) ahead -= 2 * NumSlots;
+            if (ahead > 3 * MaxMsgGranules) ahead -= 2 * data_slots;
           end
         end
         if (!done) lmg_tb_log::fail($sformatf("axis_tlast32: VC %0d: no %s cut crossed a flit boundary", v, kind));
