@@ -50,18 +50,7 @@ Missed targets and failing tests
 
   ``syn/config.mk`` now sets 25 % utilization for ``lmg_phy_adapt`` and a hold buffer limit of
   100 % for ``lmg_replay`` and 50 % for the decoder. None of these runs has been made.
-* ``random_regress_s52`` fails in the default build (``random_regress +seed=52``, with any
-  ``+verilator+seed``). Source A port 3 draws over-long (5%) and cut (1%) messages. Message 511
-  on VC 1 was drawn 39 granules long and cut after its fourth beat, so the ``s_axis`` of A port 3
-  took exactly 32 granules without TLAST and then the start beat of the next message. The
-  testbench expects B port 3 to deliver the 32 granules with the error bit, because a start beat
-  ended a message that was still open (interface specification, section Messages and
-  AXI4-Stream). B delivered the 32 granules without the error bit at cycle 3,270, as it does for
-  a message that was ended at its 32nd granule as over-long, and the run stopped with
-  ``delivered 32 granules, expected msg 511 (tile 0 port 3 vc 1, 39 granules, cut): length 32
-  expected 32``. The run repeated exactly with ``+verilator+seed+7``. The specification does not
-  say in so many words whether a message that holds 32 granules and no TLAST is still open, so
-  whether the tile or the testbench's reading is to change has not been decided.
+
 
 
 Features not built yet
@@ -171,6 +160,11 @@ Weaknesses found by reasoning or probes
   phy-restart-sweep``) while it keeps sending TS2, its acknowledge can stay old long enough for
   the count to come round. A nonzero training time-out limits how long that can last. No test
   covers it, and channel delays above 100 cycles have not been simulated.
+* In every cut at 32 granules that ``axis_tlast32`` produces, the cut mark travels in the flit
+  of the 32nd granule, so the placement of the mark in the following flit is not exercised for
+  this kind of cut. The random regression draws no message over 40 granules, so no test sends a
+  start beat among the dropped beats of an over-long message. The specification does not say
+  whether a dropped beat with a partial TKEEP counts in ``tkeep_error``.
 * In ``make phy-restart-sweep`` the points with three restarts within a round trip never
   produced stale TS2 that a one-bit parity would have accepted, so they check the spacing and
   the final flags only. The points with two restarts do produce such words.

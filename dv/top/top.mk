@@ -22,7 +22,8 @@ TOP_RTL_LIST := $(if $(TOP_RTL_F),$(TOP_RTL_F),$(TOP_BUILD)/rtl_local.f)
 TOP_TB_SRC := dv/top/lmg_apb_if.sv dv/top/lmg_tb_pkg.sv dv/top/lmg_tb_random.sv dv/top/lmg_tb_cover.sv \
   dv/top/tb_top.sv
 TOP_TB_INC := dv/top/tb_tests_mut.svh dv/top/tb_tests_sec.svh dv/top/tb_tests_corner.svh \
-  dv/top/tb_tests_random.svh dv/top/tb_tests_lsm.svh dv/top/tb_tests_restart.svh
+  dv/top/tb_tests_random.svh dv/top/tb_tests_lsm.svh dv/top/tb_tests_restart.svh \
+  dv/top/tb_tests_axis.svh
 TOP_DPI_SRC := dv/top/lmg_ref_dpi.c dv/top/lmg_ref_aes.c
 
 # Compile the reduction lane and the AES pipeline once for all their instances. Verilator 5.052
@@ -36,8 +37,8 @@ TOP_VFLAGS := --assert -Wall -Wno-fatal --x-initial unique --x-assign unique \
   $(TOP_HIER_$(TOP_CFG)) $(COVERAGE_VFLAGS) dv/lmg_tb.vlt
 
 # Tests of each build; the reduction tests need the engine, the sec_ tests need security
-TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles latency axis_rules regs \
-  fec_bitflip replay_random acknak_loss burst12 burst40 goodput nak_latency \
+TOP_TESTS_LINK := ref_selfcheck smoke random_traffic vc_stall skew_bubbles latency axis_rules axis_tlast32 \
+  regs   fec_bitflip replay_random acknak_loss burst12 burst40 goodput nak_latency \
   retrain_mid_traffic retrain_mid_replay retrain_noisy reset_core_mid_traffic \
   reset_core_mid_message reset_credit_hold_a reset_credit_hold_b retrain_credit_hold \
   reset_apb_alone reset_first_access reset_apb_in_core_reset idle_gaps corner_wrap_replay \
@@ -48,8 +49,7 @@ TOP_TESTS_RED := red_formats red_many_contexts red_rank0_last red_vc2_modes red_
   red_vc2_mixed red_throughput red_error_seeds red_residue red_bad_checksum corner_rank0_held \
   corner_residue_last lsm_train_timeout red_reinit_held restart_burst
 TOP_TESTS_LONG := gbn_1e3
-# Constrained-random regression, one test per seed (random_regress_sN runs seed N). Seed 52
-# is a known failure.
+# Constrained-random regression, one test per seed (random_regress_sN runs seed N)
 TOP_TESTS_RANDOM := $(addprefix random_regress_s,1 2 3 4 5 6 7 8 52 81)
 # Seeds whose bring-up has a peer restart next to a training exit. They were drawn before the
 # drawing process was seeded, so each replays its old draw from the process RNG state that the
