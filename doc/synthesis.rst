@@ -671,6 +671,22 @@ tree synthesis without timing repair, and read the earliest arrival with
      FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1" \
      LMG_LAYOUT=1 LMG_PORT_LATENCY=0 SKIP_CTS_REPAIR_TIMING=1 cts
 
+The values below were measured on commit ``ca4ec69``. The earliest arrival is the smaller at
+BC, and that is the value set, so that no output path gains at either corner. Units whose RTL
+changes after their measurement are measured again before their layout.
+
+=================================== ============ ============ ================================
+Unit                                Earliest, BC Earliest, WC Value in ``syn/config.mk`` (ps)
+=================================== ============ ============ ================================
+``lmg_replay``                      276.1        403.4        276
+``lmg_fec`` decoder                 238.7        356.9        238
+``lmg_crc``                         177.1        265.3        177
+``lmg_crc`` checker                 213.5        313.3        213
+``lmg_rx_unpack``                   193.0        295.4        193
+``lmg_regs``                        146.9        224.9        146
+``lmg_apb_bridge``                  39.8         75.9         39
+=================================== ============ ============ ================================
+
 ``make synth`` and the leaf timing models leave the latency at 0, because there the tile is
 timed as a whole. ``make pnr`` removes the synthesis database of a unit (``1_synth.*``) before
 each layout, so that the flow reads the constraints again with the unit's value.
