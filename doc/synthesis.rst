@@ -671,7 +671,8 @@ tree synthesis without timing repair, and read the earliest arrival with
      FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1" \
      LMG_LAYOUT=1 LMG_PORT_LATENCY=0 SKIP_CTS_REPAIR_TIMING=1 cts
 
-The values below were measured on commit ``ca4ec69``. The earliest arrival is the smaller at
+The values below were measured on commits ``e41a2d1`` (``lmg_replay``) and ``ca4ec69`` (the
+others), which hold the same RTL. The earliest arrival is the smaller at
 BC, and that is the value set, so that no output path gains at either corner. Units whose RTL
 changes after their measurement are measured again before their layout.
 
