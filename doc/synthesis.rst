@@ -686,6 +686,8 @@ Unit                                Earliest, BC Earliest, WC Value in ``syn/con
 ``lmg_rx_unpack``                   193.0        295.4        193
 ``lmg_regs``                        146.9        224.9        146
 ``lmg_apb_bridge``                  39.8         75.9         39
+``lmg_red_lane``                    82.4         136.8        82
+``lmg_fec`` encoder                 117.8        187.5        117
 =================================== ============ ============ ================================
 
 ``make synth`` and the leaf timing models leave the latency at 0, because there the tile is

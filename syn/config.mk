@@ -107,6 +107,10 @@ LMG_PORT_LATENCY_lmg_rx_unpack/base = 193
 LMG_PORT_LATENCY_lmg_regs/base = 146
 # lmg_apb_bridge: 39.8 ps at BC (75.9 ps at WC), measured on commit ca4ec69
 LMG_PORT_LATENCY_lmg_apb_bridge/base = 39
+# lmg_red_lane: 82.4 ps at BC (136.8 ps at WC), measured on commit ca4ec69
+LMG_PORT_LATENCY_lmg_red_lane/base = 82
+# lmg_fec encoder: 117.8 ps at BC (187.5 ps at WC), measured on commit ca4ec69
+LMG_PORT_LATENCY_lmg_fec/base = 117
 
 ifeq ($(LMG_LAYOUT),1)
 LMG_UNIT := $(DESIGN_NAME)/$(or $(FLOW_VARIANT),base)
