@@ -162,9 +162,15 @@ Weaknesses found by reasoning or probes
   covers it, and channel delays above 100 cycles have not been simulated.
 * In every cut at 32 granules that ``axis_tlast32`` produces, the cut mark travels in the flit
   of the 32nd granule, so the placement of the mark in the following flit is not exercised for
-  this kind of cut. The random regression draws no message over 40 granules, so no test sends a
-  start beat among the dropped beats of an over-long message. The specification does not say
-  whether a dropped beat with a partial TKEEP counts in ``tkeep_error``.
+  this kind of cut. The random regression draws no message over 40 granules, so no test of
+  ``make test`` sends a start beat among the dropped beats of an over-long message. A probe test
+  outside the suite did, on every VC at two seeds, and saw ``overlength`` count once and the
+  next message delivered whole. The specification does not say whether a dropped beat with a
+  partial TKEEP counts in ``tkeep_error``, and the random regression does not read that counter.
+* ``red_residue`` logs the same arms at seeds 2 to 4 (two of six arms issue), does not report
+  which ALU stage was armed and does not check that a re-execution or a poisoned chunk arose. No
+  top-level test shows an INT32 result checksum mismatch without an armed residue error, so the
+  count of such a mismatch in a stale beat is shown by the reduction engine unit test only.
 * In ``make phy-restart-sweep`` the points with three restarts within a round trip never
   produced stale TS2 that a one-bit parity would have accepted, so they check the spacing and
   the final flags only. The points with two restarts do produce such words.
