@@ -179,8 +179,9 @@ Weaknesses found by reasoning or probes
   adds 1,792 flops per port, and the security build has not been synthesized or timed with it.
 * The simulation models of the RAM wrapper now drive X after every clock edge that is not a
   read. ``make gatesim-UNIT`` passes with them on commit ``220c49a`` for every unit of
-  ``GATESIM_UNITS`` except ``lmg_lsm``, ``lmg_phy_adapt`` and ``lmg_red_ctx`` at 16 contexts.
-  ``make gatesim-top`` has not been run with them. The RAM stand-ins of the replay and receive ordering proofs still hold their read data
+  ``GATESIM_UNITS`` except ``lmg_lsm``, ``lmg_phy_adapt`` and ``lmg_red_ctx`` at 16 contexts,
+  and on commit ``04393f4`` for ``lmg_lsm`` and ``lmg_phy_adapt``. ``lmg_red_ctx`` at 16
+  contexts and ``make gatesim-top`` have not been run with them. The RAM stand-ins of the replay and receive ordering proofs still hold their read data
   between reads, so those proofs assume more of the RAM than the wrapper guarantees.
 * Paths between the leaves of the reduction engine that are still long after synthesis, by
   reading of the RTL, and have not been cut: the gate drives ``commit_valid``, ``rd_valid``

@@ -516,6 +516,12 @@ Unit (``make gatesim-X``)   Cells               Synthesis Clock   Target  Peak  
 ``lmg_replay``              13,972 and 8 macros 40 s      352     49 s    196 MB  PASS
 =========================== =================== ========= ======= ======= ======= ======
 
+``lmg_lsm`` and ``lmg_phy_adapt`` were run on commit ``04393f4``, which carries the four-bit
+restart count of training (``make gatesim-lmg_lsm`` 6 s at 176 MB, ``make
+gatesim-lmg_phy_adapt`` 100 s at 657 MB, both PASS), and ``make gatesim-rtl
+GATESIM_UNITS="lmg_lsm lmg_phy_adapt"`` passed on the same commit. ``lmg_red_ctx`` at 16
+contexts has not been run with the macro models that drive X.
+
 The same testbenches passed on the RTL of the same commit, for the same ten units, in 100 s::
 
    make gatesim-rtl GATESIM_UNITS="lmg_apb_bridge lmg_regs lmg_crc lmg_crc/check lmg_fec \
