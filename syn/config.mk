@@ -111,6 +111,10 @@ LMG_PORT_LATENCY_lmg_apb_bridge/base = 39
 LMG_PORT_LATENCY_lmg_red_lane/base = 82
 # lmg_fec encoder: 117.8 ps at BC (187.5 ps at WC), measured on commit ca4ec69
 LMG_PORT_LATENCY_lmg_fec/base = 117
+# lmg_red_out: 179.0 ps at BC (268.0 ps at WC), measured on commit d552ce6
+LMG_PORT_LATENCY_lmg_red_out/base = 179
+# lmg_lsm: 58.3 ps at BC (109.3 ps at WC), measured on commit d552ce6
+LMG_PORT_LATENCY_lmg_lsm/base = 58
 
 ifeq ($(LMG_LAYOUT),1)
 LMG_UNIT := $(DESIGN_NAME)/$(or $(FLOW_VARIANT),base)
