@@ -64,7 +64,7 @@ failed`. Every test binary is built with Verilator line and user coverage, and e
 writes its own coverage data, so `make coverage` only merges the data of the whole list and
 checks line and branch coverage of each build and the cover points of the test plan.
 `make formal` runs the SymbiYosys proofs of `dv/formal`, and all five decide. The NAK queue
-proof runs as twelve tasks in parallel. In the last CI run all five passed in 622 s on a loaded machine. `make mutants`
+proof runs as twelve tasks in parallel. In the last CI run all five passed in 339 s. `make mutants`
 plants each of the deliberate test bugs of `dv/mutants/mutants.tsv` in its own copy of the RTL
 and checks that its unit test catches it. `make model` runs the protocol models with rumur,
 `make synth` synthesizes the tile on ASAP7 bottom-up (each large unit on its own, then the logic
@@ -94,29 +94,29 @@ at once into one folder. ccache (in `build/ccache`) shares compiled objects betw
 mutant copies. Yosys checks the reduction lane and the AES pipeline once on their own,
 including that no input reaches an output without passing a register, and reads them as black boxes in the whole build, which hides no loop.
 
-The last `.ci/run`, on an eight-core machine, took 47.2 minutes (2,820 seconds in `make ci`)
-and 200 minutes of processor time, measured by `make ci`, which prints both for every stage. It
-ran beside a whole-tile synthesis, unit layouts and gate-level runs, so its stage times are
-longer than on an idle machine. Stages overlap, so their times add up to more than the whole
-run. Every test and check passed (184 tests, one known failure, 52 mutant rows with no
-survivor), and the memory of all CI processes peaked at 13.8 GB.
+The last `.ci/run`, on an eight-core machine, took 34.9 minutes (2,077 seconds in `make ci`)
+and 178 minutes of processor time, measured by `make ci`, which prints both for every stage. It
+ran beside a unit layout and a few small unit builds, so its stage times are somewhat longer
+than on an idle machine. Stages overlap, so their times add up to more than the whole run.
+Every test and check passed (194 tests, no known failure, 52 mutant rows with no survivor), and
+the memory of all CI processes peaked at 13.6 GB.
 
 | Stage | Runs beside | Time (s) | Processor time (s) |
 | --- | --- | --- | --- |
-| Security build testbench (`build-sec`) | every stage but coverage | 1,557 | 1,914 |
-| Lint of three builds (`lint`) | builds | 619 | 238 |
-| Proofs (`formal`) | builds | 622 | 299 |
-| Elaboration of the default and link builds (`elab`) | builds | 723 | 363 |
-| Unit testbenches (`build-units`) | security build, lint, formal, elab | 588 | 845 |
-| Default and link testbenches (`build-top`) | security build and its elaboration | 1,184 | 2,003 |
-| Unit, link and default tests (`test-main`) | mutants, security build tests | 1,041 | 2,170 |
-| Mutants (`mutants`) | every test | 727 | 1,976 |
-| Security build tests (`test-sec`) | `test-main`, mutants | 1,143 | 2,744 |
-| Security build elaboration (`elab-sec`) | every build | 759 | 368 |
-| Coverage (`coverage`) | nothing | 7 | 6 |
+| Security build testbench (`build-sec`) | every stage but coverage | 965 | 1,570 |
+| Lint of three builds (`lint`) | builds | 346 | 188 |
+| Proofs (`formal`) | builds | 339 | 224 |
+| Elaboration of the default and link builds (`elab`) | builds | 397 | 281 |
+| Unit testbenches (`build-units`) | security build, lint, formal, elab | 332 | 671 |
+| Default and link testbenches (`build-top`) | security build and its elaboration | 821 | 1,636 |
+| Unit, link and default tests (`test-main`) | mutants, security build tests | 918 | 1,881 |
+| Mutants (`mutants`) | every test | 673 | 1,793 |
+| Security build tests (`test-sec`) | `test-main`, mutants | 984 | 2,152 |
+| Security build elaboration (`elab-sec`) | every build | 509 | 308 |
+| Coverage (`coverage`) | nothing | 6 | 4 |
 
 The run has not been timed on a two-core machine. Its processor time divided by two is about
-100 minutes, within the 120-minute limit, with little to spare.
+90 minutes, within the 120-minute limit.
 
 ## Measured results
 
