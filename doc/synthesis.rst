@@ -678,8 +678,8 @@ tree synthesis without timing repair, and read the earliest arrival with
      LMG_LAYOUT=1 LMG_PORT_LATENCY=0 SKIP_CTS_REPAIR_TIMING=1 cts
 
 The values below were measured on commit ``e41a2d1`` (``lmg_replay``), on ``ca4ec69``, which
-holds the same RTL, and on ``d552ce6`` (``lmg_red_out`` and ``lmg_lsm``, after their latest
-changes). The earliest arrival is the smaller at
+holds the same RTL, and on ``d552ce6`` (``lmg_red_out``, ``lmg_lsm`` and ``lmg_phy_adapt``, after
+their latest changes). The earliest arrival is the smaller at
 BC, and that is the value set, so that no output path gains at either corner. Units whose RTL
 changes after their measurement are measured again before their layout.
 
@@ -697,6 +697,7 @@ Unit                                Earliest, BC Earliest, WC Value in ``syn/con
 ``lmg_fec`` encoder                 117.8        187.5        117
 ``lmg_red_out``                     179.0        268.0        179
 ``lmg_lsm``                         58.3         109.3        58
+``lmg_phy_adapt``                   292.0        436.8        292
 =================================== ============ ============ ================================
 
 ``make synth`` and the leaf timing models leave the latency at 0, because there the tile is

@@ -115,6 +115,8 @@ LMG_PORT_LATENCY_lmg_fec/base = 117
 LMG_PORT_LATENCY_lmg_red_out/base = 179
 # lmg_lsm: 58.3 ps at BC (109.3 ps at WC), measured on commit d552ce6
 LMG_PORT_LATENCY_lmg_lsm/base = 58
+# lmg_phy_adapt: 292.0 ps at BC (436.8 ps at WC), measured on commit d552ce6
+LMG_PORT_LATENCY_lmg_phy_adapt/base = 292
 
 ifeq ($(LMG_LAYOUT),1)
 LMG_UNIT := $(DESIGN_NAME)/$(or $(FLOW_VARIANT),base)
