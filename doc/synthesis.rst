@@ -678,10 +678,10 @@ tree synthesis without timing repair, and read the earliest arrival with
      LMG_LAYOUT=1 LMG_PORT_LATENCY=0 SKIP_CTS_REPAIR_TIMING=1 cts
 
 The values below were measured on commit ``e41a2d1`` (``lmg_replay``), on ``ca4ec69``, which
-holds the same RTL, and on ``d552ce6`` (``lmg_red_out``, ``lmg_lsm`` and ``lmg_phy_adapt``, after
-their latest changes). The earliest arrival is the smaller at
-BC, and that is the value set, so that no output path gains at either corner. Units whose RTL
-changes after their measurement are measured again before their layout.
+holds the same RTL, and on ``d552ce6`` (``lmg_red_out``, ``lmg_lsm`` and ``lmg_phy_adapt``,
+after their latest changes). The earliest arrival is the smaller at BC, and that is the value
+set, so that no output path gains at either corner. Units whose RTL changes after their
+measurement are measured again before their layout.
 
 =================================== ============ ============ ================================
 Unit                                Earliest, BC Earliest, WC Value in ``syn/config.mk`` (ps)
