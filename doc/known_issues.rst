@@ -31,26 +31,29 @@ Missed targets and failing tests
   32 lanes into the first stage of the integer lane. That is the figure of the second attempt,
   in which the lane forms the high half of its sum for both carries. The first measured
   -103.4 ps. In the tile that input comes from a register and carries no input delay.
-* The layouts of ``lmg_phy_adapt``, ``lmg_replay`` and the ``lmg_fec`` decoder miss hold after
-  clock tree synthesis on registers and RAM pins that take an input port through little or no
-  logic. The input ports carry a minimum delay of 5 % of the period (104 ps) against the ideal
-  clock, while the clock reaches the sinks through a tree several levels deep, so each such end
-  point needs the difference in hold buffers. In the tile these inputs come from registers on
-  the same clock tree. The constraints stay as specified.
+* The layouts of ``lmg_phy_adapt``, ``lmg_replay`` and the ``lmg_fec`` decoder missed hold
+  after clock tree synthesis on registers and RAM pins that take an input port through little
+  or no logic, while the core ports referred to the ideal clock. The core ports now refer to
+  ``clk_port``, whose latency is the unit's earliest clock arrival (see the synthesis document,
+  section Constraints), and the first layouts with that reference go much further.
 
-  * ``lmg_phy_adapt``, second attempt (``make pnr-lmg_phy_adapt`` with a hold buffer limit of
-    50 %): hold was met on all 2,325 end points with 32,777 buffers, and detailed placement
-    then left 9 of them unplaced at 35 % utilization (DPL-0036). The best figure is therefore
-    hold met after clock tree synthesis, with no routed layout.
-  * ``lmg_replay``, second attempt: 5,230 end points, the worst -419.6 ps at the write data
-    pins of its RAM macros, which take the input flit body directly. Hold repair stopped at
-    the stock limit of 5,846 buffers (RSZ-0060).
-  * ``lmg_fec`` decoder, first attempt: 2,280 end points, -33.2 ps left when hold repair
-    stopped at the stock limit of 9,785 buffers.
+  * ``lmg_replay``, third attempt (``make pnr-lmg_replay``, port latency 276 ps): 2,160 end
+    points missed hold after clock tree synthesis, the worst by 216.3 ps at the write data pins
+    of the RAM macro whose clock arrives last (the clock reaches the eight macros between 276.1
+    and 428.3 ps at BC). Hold repair met hold with 6,666 buffers, within the 100 % limit of
+    ``syn/hold_buffers.tcl``, and global routing met setup (worst slack 129.3 ps) and hold.
+    Detailed routing was stopped at 18.9 GB in its first iteration, so that the machine did not
+    run out of memory. It needs a run with the machine to itself.
+  * ``lmg_fec`` decoder, second attempt (port latency 238 ps): 12 end points missed hold after
+    clock tree synthesis and 4 buffers met it. Global routing met setup (worst slack 286.2 ps)
+    and hold. Detailed routing on two threads had 11,937 violations open after its first
+    iteration, at 15.1 GB, and had not finished when work stopped.
+  * ``lmg_phy_adapt``, second attempt with the old reference (hold limit 50 %): hold was met
+    with 32,777 buffers, and detailed placement then left 9 of them unplaced at 35 %
+    utilization (DPL-0036). It has not been laid out with the new reference.
 
-  ``syn/config.mk`` now sets 25 % utilization for ``lmg_phy_adapt`` and a hold buffer limit of
-  100 % for ``lmg_replay`` and 50 % for the decoder. None of these runs has been made.
-
+  ``syn/hold_buffers.tcl`` stays, because ``lmg_replay`` needs more hold buffers than the stock
+  limit of 20 % of its instances allows, for the skew of the clock between its RAM macros.
 
 
 Features not built yet
