@@ -1083,22 +1083,32 @@ Unit (make target)                                Stopped in           Reason
                                                                        (DPL-0036). The first attempt stopped at the stock limit
                                                                        (RSZ-0060). A third attempt at 25 % utilization is set in
                                                                        ``syn/config.mk`` and has not been run
-``lmg_replay`` (``make pnr-lmg_replay``)          Clock tree synthesis Second attempt, with the 10 um halo that took the
-                                                                       floorplan through the power grid (the first stopped there
-                                                                       at PDN-0179): 5,230 end points miss hold, the worst by
-                                                                       419.6 ps, on the write data pins of the RAM macros, which
-                                                                       take the input flit body directly. Hold repair stopped at
-                                                                       the stock limit with 5,846 buffers (RSZ-0060). A limit of
-                                                                       100 % is set in ``syn/config.mk`` and has not been run
+``lmg_replay`` (``make pnr-lmg_replay``)          Detailed routing     Third attempt, the first with the port clock reference
+                                                                       (276 ps), on commit ``ca4ec69``: 2,160 end points missed
+                                                                       hold after clock tree synthesis, the worst by 216.3 ps,
+                                                                       at the write data pins of the macro whose clock arrives
+                                                                       last (276.1 to 428.3 ps over the eight macros at BC).
+                                                                       Hold repair met hold with 6,666 buffers, and global
+                                                                       routing met setup (worst 129.3 ps) and hold. Detailed
+                                                                       routing on four threads was stopped at 18.9 GB, 30 %
+                                                                       through its first iteration (1,653 violations open), to
+                                                                       keep the machine from running out of memory. The second
+                                                                       attempt, with the old reference, stopped at the stock
+                                                                       hold buffer limit at -419.6 ps
 ``lmg_crc`` (``make pnr-lmg_crc``)                Detailed routing     Ended by signal 9 at 4.5 GB while the machine was short of
                                                                        memory
 ``lmg_crc`` checker (``make pnr-lmg_crc_check``)  Detailed routing     Ended by signal 9 at 13.6 GB, 60 % through the first
                                                                        iteration of detailed routing (4,058 violations open
                                                                        then), while other jobs held the rest of the 24 GB
-``lmg_fec`` decoder (``make pnr-lmg_fec_decode``) Clock tree synthesis 2,280 end points fed from input ports miss hold. Hold
-                                                                       repair stopped at the stock limit with 9,785 buffers, at
-                                                                       -33.2 ps (RSZ-0060). A limit of 50 % is set in
-                                                                       ``syn/config.mk`` and has not been run
+``lmg_fec`` decoder (``make pnr-lmg_fec_decode``) Detailed routing     Second attempt, the first with the port clock reference
+                                                                       (238 ps), on commit ``ca4ec69``: 12 end points missed
+                                                                       hold after clock tree synthesis and 4 buffers met it.
+                                                                       Global routing met setup (worst 286.2 ps) and hold.
+                                                                       Detailed routing on two threads had 11,937 violations
+                                                                       open after its first iteration, at 15.1 GB, and had not
+                                                                       finished when work stopped. The first attempt, with the
+                                                                       old reference, stopped at the stock hold buffer limit at
+                                                                       -33.2 ps
 ``lmg_regs`` (``make pnr-lmg_regs``)              Detailed routing     Stopped at 8.2 GB in the first iteration, with the
                                                                        machine short of memory, to keep it for other jobs
 ``lmg_rx_unpack`` (``make pnr-lmg_rx_unpack``)    Not started          The layouts run one at a time and this one had not started
