@@ -74,17 +74,11 @@ export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
 export LMG_HOLD_BUFFER_PERCENT = 50
 endif
 
-# Hold repair of the decoder's 2,280 input-fed end points needs more than the stock 20 % of
-# buffers
-ifeq ($(DESIGN_NAME)/$(FLOW_VARIANT),lmg_fec/decode)
-export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
-export LMG_HOLD_BUFFER_PERCENT = 50
-endif
-
 # Room between the RAM macros for the power grid rails
 ifeq ($(DESIGN_NAME),lmg_replay)
 export MACRO_PLACE_HALO = 10 10
-# Hold repair of the 2,048 RAM write data pins, which take the input flit body directly
+# Hold repair of the 2,048 RAM write data pins, which take the input flit body directly, needs
+# about 6,700 buffers for the skew of the clock between the macros, past the stock 20 %
 export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
 export LMG_HOLD_BUFFER_PERCENT = 100
 endif
