@@ -1054,19 +1054,18 @@ of timing repair. Slack is in picoseconds.
 Unit (make target)                               Cells  Area (um2) Util. (%) Setup WC Hold WC Setup BC Hold BC Routed nets DRC Result
 ================================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
 ``lmg_lsm`` (``make pnr-lmg_lsm``)               1,747  200.4      39.5      577.1    50.8    780.7    28.1    1,659       0   Pass
-``lmg_red_lane`` (``make pnr-lmg_red_lane``)     7,845  957.3      36.3      213.2    19.9    905.6    30.2    7,252       0   Pass
+``lmg_red_lane`` (``make pnr-lmg_red_lane``)     7,746  951.8      36.1      176.7    53.5    845.7    23.0    7,152       0   Pass
 ``lmg_fec`` encoder (``make pnr-lmg_fec``)       14,261 2,069.7    41.0      920.2    26.0    1,184.7  42.3    14,256      0   Pass
 ``lmg_red_out`` (``make pnr-lmg_red_out``)       28,347 3,463.8    12.6      253.5    5.1     667.2    26.2    26,247      0   Pass
 ``lmg_apb_bridge`` (``make pnr-lmg_apb_bridge``) 955    104.8      43.9      1,173.7  66.8    1,313.4  30.5    908         0   Pass
 ================================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
 
 Every signal net with two or more pins is routed in each layout of the table. The
-``lmg_lsm`` and ``lmg_apb_bridge`` rows are runs with the port clock reference (58 ps and 39 ps)
-on commit ``fa1f470``, which has the four-bit restart count of training, on two threads. The
-``lmg_lsm`` run took 4.9 minutes at a peak of 1.4 GB and the ``lmg_apb_bridge`` run 3.9 minutes
-at 1.3 GB. The other rows predate the port clock reference. The ``lmg_red_lane`` run took 18.3 minutes
-at 3.5 GB and the ``lmg_fec`` encoder run 27.5 minutes at 5.7 GB, on a machine shared with
-other jobs. The ``lmg_red_out`` run was made in two parts. The first ran from synthesis until
+``lmg_lsm``, ``lmg_red_lane`` and ``lmg_apb_bridge`` rows are runs with the port clock
+reference (58 ps, 82 ps and 39 ps) on commit ``fa1f470``, which has the four-bit restart count
+of training, on two threads. They took 4.9 minutes at a peak of 1.4 GB, 14.1 minutes at 3.0 GB
+and 3.9 minutes at 1.3 GB. The other two rows predate the port clock reference. The ``lmg_fec``
+encoder run took 27.5 minutes at 5.7 GB, on a machine shared with other jobs. The ``lmg_red_out`` run was made in two parts. The first ran from synthesis until
 hold repair stopped in clock tree synthesis (10.4 minutes, 0.8 GB), and the second ran again
 from clock tree synthesis to the end (54.1 minutes, of which detailed routing took 34.4). Its
 peak was 13.7 GB, in detailed routing. Its row predates the residue count of every issued
