@@ -23,7 +23,7 @@ module lmg_apb_bridge
   input  logic [ApbDataBits-1:0] core_rdata
 );
 
-  // APB side state
+  // APB protocol state
   typedef enum logic [1:0] {
     ApbIdle,
     ApbWait,
@@ -31,28 +31,39 @@ module lmg_apb_bridge
   } apb_state_e;
 
   apb_state_e                 apb_state;
+  logic [ApbDataBits-1:0]     resp_rdata;
+  logic                       access;
+  logic                       start;
+  logic                       finish;
+
+  // Handshake state on pclk, reset with the core
+  logic                       core_alive;
   logic                       req_level;
   logic                       ack_sync;
-  logic                       core_alive_sync;
   logic [ApbAddrBits-1:0]     hold_addr;
   logic [ApbDataBits-1:0]     hold_wdata;
   logic [3:0]                 hold_strb;
   logic                       hold_write;
-  logic [ApbDataBits-1:0]     resp_rdata;
   logic                       resp_error;
 
-  // Core side state
+  // Handshake state on clk
   logic                       req_sync;
   logic                       ack_level;
-  logic                       armed;
   logic                       busy;
-  logic                       core_alive;
   logic [ApbDataBits-1:0]     core_rdata_hold;
   logic                       core_error_hold;
 
-  logic                       access;
-
   assign access = apb_req.psel && apb_req.penable;
+
+  // Core reset as seen on pclk. It asserts with rst_n and releases two pclk edges after it. The
+  // request level, the held fields, the acknowledge synchronizer and the response error flag
+  // live in this reset, so an APB reset alone never withdraws or alters a request, and a core
+  // reset clears the handshake on both sides at once.
+  lmg_reset_sync u_core_alive (
+    .clk       (pclk),
+    .rst_n     (rst_n),
+    .rst_n_sync(core_alive)
+  );
 
   // Cross request and acknowledge levels
   lmg_sync #(
@@ -64,69 +75,69 @@ module lmg_apb_bridge
     .q    (req_sync)
   );
 
-  // Start with the acknowledge seen high, so that after an APB reset alone a new request waits
-  // until the core has closed any handshake that was in flight
   lmg_sync #(
-    .Width     (1),
-    .ResetValue(1'b1)
+    .Width(1)
   ) u_ack_sync (
     .clk  (pclk),
-    .rst_n(presetn),
+    .rst_n(core_alive),
     .d    (ack_level),
     .q    (ack_sync)
   );
 
-  // Start as alive, so that an APB reset alone does not fail the next transfer. After a core
-  // reset the level falls two edges later and a waiting transfer then ends with PSLVERR.
-  lmg_sync #(
-    .Width     (1),
-    .ResetValue(1'b1)
-  ) u_alive_sync (
-    .clk  (pclk),
-    .rst_n(presetn),
-    .d    (core_alive),
-    .q    (core_alive_sync)
-  );
+  // Start a request only once the previous handshake has closed, also one left open by an APB
+  // reset
+  assign start  = (apb_state == ApbIdle) && access && core_alive && !req_level && !ack_sync;
+  assign finish = (apb_state == ApbWait) && (ack_sync || !core_alive);
 
-  // Four-phase handshake, APB side
-  always_ff @(posedge pclk or negedge presetn) begin
-    if (!presetn) begin
-      apb_state  <= ApbIdle;
+  // Request level and held fields
+  always_ff @(posedge pclk or negedge core_alive) begin
+    if (!core_alive) begin
       req_level  <= 1'b0;
       hold_addr  <= '0;
       hold_wdata <= '0;
       hold_strb  <= '0;
       hold_write <= 1'b0;
+    end else if (start) begin
+      req_level  <= 1'b1;
+      hold_addr  <= apb_req.paddr;
+      hold_wdata <= apb_req.pwdata;
+      hold_strb  <= apb_req.pstrb;
+      hold_write <= apb_req.pwrite;
+    end else if (ack_sync) begin
+      req_level <= 1'b0;
+    end
+  end
+
+  // The core reset sets the error flag at once, so a transfer still waiting when it asserts
+  // ends with PSLVERR even if its acknowledge is already in the synchronizer. Every other flop
+  // that samples the reset on its way to PREADY can then resolve either way without letting a
+  // cleared answer through as good.
+  always_ff @(posedge pclk or negedge core_alive) begin
+    if (!core_alive) begin
+      resp_error <= 1'b1;
+    end else if (finish) begin
+      resp_error <= core_error_hold;
+    end
+  end
+
+  // APB transfer sequencing
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      apb_state  <= ApbIdle;
       resp_rdata <= '0;
-      resp_error <= 1'b0;
     end else begin
       unique case (apb_state)
         ApbIdle: begin
-          if (access) begin
-            hold_addr  <= apb_req.paddr;
-            hold_wdata <= apb_req.pwdata;
-            hold_strb  <= apb_req.pstrb;
-            hold_write <= apb_req.pwrite;
-            if (!core_alive_sync) begin
-              resp_rdata <= '0;
-              resp_error <= 1'b1;
-              apb_state  <= ApbDone;
-            end else if (!ack_sync) begin
-              req_level <= 1'b1;
-              apb_state <= ApbWait;
-            end
+          if (access && !core_alive) begin
+            resp_rdata <= '0;
+            apb_state  <= ApbDone;
+          end else if (start) begin
+            apb_state <= ApbWait;
           end
         end
         ApbWait: begin
-          if (!core_alive_sync) begin
-            req_level  <= 1'b0;
-            resp_rdata <= '0;
-            resp_error <= 1'b1;
-            apb_state  <= ApbDone;
-          end else if (ack_sync) begin
-            req_level  <= 1'b0;
+          if (finish) begin
             resp_rdata <= core_rdata_hold;
-            resp_error <= core_error_hold;
             apb_state  <= ApbDone;
           end
         end
@@ -147,26 +158,13 @@ module lmg_apb_bridge
   // Four-phase handshake, core side
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      core_alive      <= 1'b0;
-      armed           <= 1'b0;
       busy            <= 1'b0;
       ack_level       <= 1'b0;
       core_rdata_hold <= '0;
       core_error_hold <= 1'b0;
     end else begin
-      core_alive <= 1'b1;
-      if (!req_sync) begin
-        armed <= 1'b1;
-      end
-      if (armed && req_sync && !ack_level && !busy) begin
+      if (core_req) begin
         busy <= 1'b1;
-      end
-
-      // Refuse a request left over from before a core reset
-      if (!armed && req_sync && !ack_level) begin
-        ack_level       <= 1'b1;
-        core_rdata_hold <= '0;
-        core_error_hold <= 1'b1;
       end
       if (busy && core_done) begin
         busy            <= 1'b0;
@@ -180,7 +178,7 @@ module lmg_apb_bridge
     end
   end
 
-  assign core_req   = armed && req_sync && !ack_level && !busy;
+  assign core_req   = req_sync && !ack_level && !busy;
   assign core_write = hold_write;
   assign core_addr  = hold_addr;
   assign core_wdata = hold_wdata;
@@ -188,15 +186,25 @@ module lmg_apb_bridge
 
 `ifndef SYNTHESIS
   // Held request fields stay stable while the request is up
-  assert property (@(posedge pclk) disable iff (!presetn)
-    (apb_state == ApbWait) && ($past(apb_state) == ApbWait) |->
-      $stable(hold_addr) && $stable(hold_wdata))
+  assert property (@(posedge pclk) disable iff (!core_alive)
+    req_level && $past(req_level) |->
+      $stable(hold_addr) && $stable(hold_wdata) && $stable(hold_strb) && $stable(hold_write))
   else $error("lmg_apb_bridge: request changed while in flight");
+
+  // A request starts only with the previous handshake closed
+  assert property (@(posedge pclk) disable iff (!core_alive)
+    $rose(req_level) |-> !$past(ack_sync))
+  else $error("lmg_apb_bridge: request raised over an open acknowledge");
 
   // One completion per access
   assert property (@(posedge pclk) disable iff (!presetn)
     apb_rsp.pready |=> !apb_rsp.pready)
   else $error("lmg_apb_bridge: pready held for two cycles");
+
+  // Every transfer completes with PSLVERR while the core is in reset
+  assert property (@(posedge pclk) disable iff (!presetn)
+    apb_rsp.pready && !core_alive |-> apb_rsp.pslverr)
+  else $error("lmg_apb_bridge: transfer completed without PSLVERR in core reset");
 
   // Core answers only a request it took
   assert property (@(posedge clk) disable iff (!rst_n)
