@@ -25,9 +25,23 @@ set has_pclk [expr {[llength [get_ports -quiet pclk]] > 0}]
 if {$has_pclk} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
 
-  # The APB side reaches the core only through lmg_sync handshakes whose data is held
-  # stable until acknowledged, so the two clocks are not timed against each other
-  set_clock_groups -asynchronous -group {clk clk_port} -group pclk
+  # The APB bridge is the only crossing. Its request and acknowledge levels enter lmg_sync and
+  # are not timed. The held request fields and the held answer are sampled two destination
+  # edges after their level, so each is bounded to one destination period, whatever the clock
+  # arrival, and their hold is not checked across the clocks.
+  set sync_pins [get_pins -quiet -hierarchical {*u_req_sync.meta*/D *u_ack_sync.meta*/D}]
+  if {[current_design] eq "lmg_apb_bridge" && [llength $sync_pins] != 2} {
+    error "constraints: [llength $sync_pins] synchronizer inputs found in lmg_apb_bridge, not 2"
+  }
+  if {[llength $sync_pins] > 0} {
+    set_false_path -to $sync_pins
+  }
+  set_max_delay -ignore_clock_latency $clk_period \
+    -from [get_clocks pclk] -to [get_clocks {clk clk_port}]
+  set_max_delay -ignore_clock_latency $pclk_period \
+    -from [get_clocks {clk clk_port}] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks {clk clk_port}]
+  set_false_path -hold -from [get_clocks {clk clk_port}] -to [get_clocks pclk]
 }
 
 # Sort ports by clock

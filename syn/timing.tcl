@@ -46,6 +46,7 @@ foreach corner $::env(CORNERS) {
 report_design_area >> $report
 
 source [file join [file dirname [info script]] units.tcl]
+write_crossings $design $report
 set variant [expr {[info exists ::env(FLOW_VARIANT)] ? $::env(FLOW_VARIANT) : "base"}]
 set units [design_units $design $variant]
 lappend units "$design (other)" ""

@@ -159,6 +159,8 @@ foreach corner $corners {
   report_checks -scenes $corner -path_delay min -fields {fanout cap slew} -digits 1 >> $report
 }
 
+write_crossings $design $report
+
 # Take the slew of every leaf input pin at each corner, worst over the instances of its leaf.
 # The margins of a model hold for the slews of its own run only, so the slack through an
 # input that switches more slowly in the design is optimistic.

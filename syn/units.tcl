@@ -115,3 +115,29 @@ proc read_leaf {corner netlist leaf} {
   read_verilog $netlist
   link_design $leaf
 }
+
+# Write the worst setup slack of the bounded paths between pclk and the core clocks
+proc write_crossings {design report} {
+  if {[llength [get_clocks -quiet pclk]] == 0} {
+    return
+  }
+  set core_clocks [get_clocks {clk clk_port}]
+  set out [open $report a]
+  foreach corner $::env(CORNERS) {
+    foreach {name from to} [list "pclk to clk" [get_clocks pclk] $core_clocks \
+                                 "clk to pclk" $core_clocks [get_clocks pclk]] {
+      set path [lindex [find_timing_paths -scenes $corner -path_delay max -from $from -to $to \
+        -group_path_count 1 -endpoint_path_count 1] 0]
+      set text "none"
+      if {$path ne ""} {
+        set text [format "slack %.1f ps path %s -> %s" [get_property $path slack] \
+          [get_full_name [get_property $path startpoint]] \
+          [get_full_name [get_property $path endpoint]]]
+      }
+      set line "crossing: $design $corner $name $text"
+      puts $line
+      puts $out $line
+    }
+  }
+  close $out
+}
