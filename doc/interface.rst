@@ -67,15 +67,16 @@ Clocks and resets
 -----------------
 
 The core runs on ``clk``. The APB4 slave runs on ``pclk`` and reaches the core through a
-four-phase handshake bridge, so ``pclk`` may be faster or slower than ``clk``. Each reset is
-asserted asynchronously and released synchronously inside the tile, two edges of its own
-clock after the input rises.
+four-phase handshake bridge, so ``pclk`` may be faster or slower than ``clk``. ``pclk`` may
+stop. The core, its links and traffic do not depend on it. Each reset is asserted
+asynchronously and released synchronously inside the tile, two edges of its own clock after
+the input rises.
 
-A core reset alone resets every unit and every register. While the core is in reset, and until
-the APB side has seen it leave reset (two ``pclk`` edges after the core's own release), APB
-transfers complete with PSLVERR and have no effect, TREADY is low on every ``s_axis``, TVALID is
-low on every ``m_axis``, ``s_vc_ready`` is low and received lane words are ignored. A transfer
-that is waiting for the core when the core reset is asserted completes with PSLVERR.
+A core reset alone resets every unit and every register. While the core is in reset, TREADY is
+low on every ``s_axis``, TVALID is low on every ``m_axis``, ``s_vc_ready`` is low and received
+lane words are ignored. Until the APB side has seen the core leave reset (two ``pclk`` edges
+after the core's own release), APB transfers complete with PSLVERR and have no effect. A
+transfer that is waiting for the core when the core reset is asserted completes with PSLVERR.
 
 An APB reset alone resets only the APB side of the bridge. A transfer whose request has
 already crossed to the core completes there, and its response is dropped. A transfer started
@@ -589,9 +590,9 @@ period for as long as the peer stays away. ``training_failed`` clears when train
 completes.
 
 A port that stays down still receives every result that the reduction engine multicasts to the
-ports in ``PORT_MASK``. The results wait in the port's result queue without loss, and when that
-queue is full (two results) the engine stalls for every port. The training time-out interrupt
-(``IRQ_ENABLE`` bit 19 of the port) is the signal for software to clear the port from
+ports in ``PORT_MASK``. The results wait in the port's result queue and transmit path without
+loss, up to five results, and then the engine stalls for every port. The training time-out
+interrupt (``IRQ_ENABLE`` bit 19 of the port) is the signal for software to clear the port from
 ``PORT_MASK``. The engine then resumes. Results already queued at the port stay there and leave
 if the link comes up later, so put the port back into ``PORT_MASK`` only after its link is
 active, and expect those older results first.
@@ -804,8 +805,9 @@ in-order point, just before its granules are unpacked, in sequence order. The ru
   reaches a receive buffer or the reduction engine.
 * A flit that passes leaves the security unit with slot 13 cleared to zero, so that neither
   the tag nor the hash state reaches the unpacker.
-* A data flit that names a receive slot that is not valid is dropped on arrival like a CRC
-  failure and counted in the same way. The link replays it.
+* A data flit that names a receive slot that is not valid is dropped on arrival and counted in
+  ``tag_error`` and ``TAG_ERRORS``, not in ``crc_error``. Its header acts as for any CRC-good
+  flit, and the link replays it.
 
 The ACK/NAK and credit fields of the header act when the flit passes its CRC check, before
 authentication, to keep their latency low. GCM protects only the slots, the descriptors, the
@@ -967,13 +969,15 @@ i    Counter               Counts
 4    tkeep_error           ``s_axis`` last beats rounded up to whole granules
 5    retrain               Retrains
 6    timer_expiry          Replay timer expiries
-7    go_back_n             Go-back-N passes started
+7    go_back_n             Go-back-N passes started by a third replay failure or a ninth
+                           outstanding NAK, not the resend after resync
 8    replay                Flits replayed
 9    nak_received          NAKs received
 10   nak_sent              NAKs sent
 11   out_of_window         Received data flits outside the reorder window
 12   duplicate             Received duplicate data flits
-13   tag_error             Received flits that failed the GCM tag check
+13   tag_error             Received data flits that failed the GCM tag check or named a
+                           receive slot that is not valid
 14   fec_uncorrectable     Received flits with an uncorrectable codeword
 15   fec_corrected         Received flits with at least one corrected symbol
 16   crc_error             Received flits whose CRC failed
@@ -1001,7 +1005,8 @@ Offset              Name         Type Description
 0x018               RESIDUES     RO   Issued beats that fail an arithmetic check or the
                                       result checksum
 0x01C               POISONED     RO   Results sent poisoned
-0x020               RESULTS      RO   Results sent
+0x020               RESULTS      RO   Results sent, once per chunk whatever the number
+                                      of ports in ``PORT_MASK``
 0x024               IRQ_STATUS   W1C  Bits 4:0 one per counter above
 0x028               IRQ_ENABLE   RW   Bits 4:0
 0x02C               CNT_CLEAR    WO   Write bit 0 to clear the counters
