@@ -76,13 +76,17 @@ A core reset alone resets every unit and every register. While the core is in re
 low on every ``s_axis``, TVALID is low on every ``m_axis``, ``s_vc_ready`` is low and received
 lane words are ignored. Until the APB side has seen the core leave reset (two ``pclk`` edges
 after the core's own release), APB transfers complete with PSLVERR and have no effect. A
-transfer that is waiting for the core when the core reset is asserted completes with PSLVERR.
+transfer that is waiting for the core (PREADY low) when the core reset is asserted completes
+with PSLVERR, even if the core had already answered it. So does a transfer whose PREADY is high
+in the cycle in which the core reset is asserted, because PSLVERR rises with the reset.
 
-An APB reset alone resets only the APB side of the bridge. A transfer whose request has
-already crossed to the core completes there, and its response is dropped. A transfer started
-in the first cycle after ``presetn`` rises is held with PREADY low while the bridge leaves
-reset and that handshake closes, then completes normally. Core state, links and traffic
-are not affected.
+An APB reset alone resets only the APB transfer state of the bridge. A transfer is sent to the
+core at the first ``pclk`` edge at which the bridge samples its access phase (PSEL and PENABLE
+high) with no earlier handshake open. From then on the APB reset can neither withdraw nor alter
+it. It completes in the core exactly as written, and if the APB reset came first its response
+is dropped. A transfer started in the first cycle after ``presetn`` rises is held with PREADY
+low while the bridge leaves reset and any open handshake closes, then completes normally. Core
+state, links and traffic are not affected.
 
 After a core reset the tile re-initializes every link (see Link management). The first message
 that it delivers on each ``m_axis`` starts with the start bit, so the crossbar can discard any
@@ -879,6 +883,8 @@ Counter increment and COUNTER_CLEAR in one cycle  The counter reads zero afterwa
 Interrupt event and IRQ_STATUS write-1-to-clear   The status bit stays set
 in one cycle
 APB access during a core reset                    PSLVERR, no effect
+APB reset while a transfer sent to the core is    The transfer completes in the core whole, and
+open                                              its response is dropped
 ================================================= ============================================
 
 Registers
