@@ -23,28 +23,29 @@ module lmg_apb_bridge
   input  logic [ApbDataBits-1:0] core_rdata
 );
 
-  // APB protocol state
+  // APB protocol state, Gray coded
   typedef enum logic [1:0] {
-    ApbIdle,
-    ApbWait,
-    ApbDone
+    ApbIdle = 2'b00,
+    ApbSend = 2'b01,
+    ApbWait = 2'b11,
+    ApbDone = 2'b10
   } apb_state_e;
 
   apb_state_e                 apb_state;
   logic [ApbDataBits-1:0]     resp_rdata;
+  logic                       resp_good;
   logic                       access;
-  logic                       start;
-  logic                       finish;
+  logic                       capture;
 
   // Handshake state on pclk, reset with the core
   logic                       core_alive;
+  logic                       captured;
   logic                       req_level;
   logic                       ack_sync;
   logic [ApbAddrBits-1:0]     hold_addr;
   logic [ApbDataBits-1:0]     hold_wdata;
   logic [3:0]                 hold_strb;
   logic                       hold_write;
-  logic                       resp_error;
 
   // Handshake state on clk
   logic                       req_sync;
@@ -56,9 +57,8 @@ module lmg_apb_bridge
   assign access = apb_req.psel && apb_req.penable;
 
   // Core reset as seen on pclk. It asserts with rst_n and releases two pclk edges after it. The
-  // request level, the held fields, the acknowledge synchronizer and the response error flag
-  // live in this reset, so an APB reset alone never withdraws or alters a request, and a core
-  // reset clears the handshake on both sides at once.
+  // request level, the held fields and the acknowledge synchronizer live in this reset, so an
+  // APB reset alone never withdraws or alters a request that the core may be sampling.
   lmg_reset_sync u_core_alive (
     .clk       (pclk),
     .rst_n     (rst_n),
@@ -84,61 +84,66 @@ module lmg_apb_bridge
     .q    (ack_sync)
   );
 
-  // Start a request only once the previous handshake has closed, also one left open by an APB
+  // Take a transfer only once the previous handshake has closed, also one left open by an APB
   // reset
-  assign start  = (apb_state == ApbIdle) && access && core_alive && !req_level && !ack_sync;
-  assign finish = (apb_state == ApbWait) && (ack_sync || !core_alive);
+  assign capture = (apb_state == ApbIdle) && access && core_alive && !captured && !req_level &&
+                   !ack_sync;
 
-  // Request level and held fields
+  // The fields are captured one edge before the request level rises, and the level rises only
+  // if the APB side is still sending then. An APB reset that asserts next to either edge can
+  // therefore drop the transfer or let it through, but never send fields that it disturbed,
+  // because the fields cannot load again until the level has risen and fallen.
   always_ff @(posedge pclk or negedge core_alive) begin
     if (!core_alive) begin
+      captured   <= 1'b0;
       req_level  <= 1'b0;
       hold_addr  <= '0;
       hold_wdata <= '0;
       hold_strb  <= '0;
       hold_write <= 1'b0;
-    end else if (start) begin
-      req_level  <= 1'b1;
-      hold_addr  <= apb_req.paddr;
-      hold_wdata <= apb_req.pwdata;
-      hold_strb  <= apb_req.pstrb;
-      hold_write <= apb_req.pwrite;
-    end else if (ack_sync) begin
-      req_level <= 1'b0;
+    end else begin
+      captured <= capture;
+      if (capture) begin
+        hold_addr  <= apb_req.paddr;
+        hold_wdata <= apb_req.pwdata;
+        hold_strb  <= apb_req.pstrb;
+        hold_write <= apb_req.pwrite;
+      end
+      if (captured && apb_state == ApbSend) begin
+        req_level <= 1'b1;
+      end else if (ack_sync) begin
+        req_level <= 1'b0;
+      end
     end
   end
 
-  // The core reset sets the error flag at once, so a transfer still waiting when it asserts
-  // ends with PSLVERR even if its acknowledge is already in the synchronizer. Every other flop
-  // that samples the reset on its way to PREADY can then resolve either way without letting a
-  // cleared answer through as good.
-  always_ff @(posedge pclk or negedge core_alive) begin
-    if (!core_alive) begin
-      resp_error <= 1'b1;
-    end else if (finish) begin
-      resp_error <= core_error_hold;
-    end
-  end
-
-  // APB transfer sequencing
+  // APB transfer sequencing. The answer is taken as good only with the acknowledge seen while
+  // the core is alive, and is loaded in every waiting cycle from the held answer, which the core
+  // reset leaves alone. A core reset that asserts next to an edge can then end the transfer
+  // with PSLVERR or with the answer the core gave, never with a cleared one.
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
       apb_state  <= ApbIdle;
       resp_rdata <= '0;
+      resp_good  <= 1'b0;
     end else begin
       unique case (apb_state)
         ApbIdle: begin
+          resp_good <= 1'b0;
           if (access && !core_alive) begin
-            resp_rdata <= '0;
-            apb_state  <= ApbDone;
-          end else if (start) begin
-            apb_state <= ApbWait;
+            apb_state <= ApbDone;
+          end else if (capture) begin
+            apb_state <= ApbSend;
           end
         end
+        ApbSend: begin
+          apb_state <= core_alive ? ApbWait : ApbDone;
+        end
         ApbWait: begin
-          if (finish) begin
-            resp_rdata <= core_rdata_hold;
-            apb_state  <= ApbDone;
+          resp_rdata <= core_rdata_hold;
+          resp_good  <= ack_sync && core_alive && !core_error_hold;
+          if (ack_sync || !core_alive) begin
+            apb_state <= ApbDone;
           end
         end
         default: begin
@@ -151,30 +156,34 @@ module lmg_apb_bridge
   always_comb begin
     apb_rsp         = '0;
     apb_rsp.pready  = (apb_state == ApbDone);
-    apb_rsp.prdata  = resp_rdata;
-    apb_rsp.pslverr = resp_error;
+    apb_rsp.prdata  = resp_good ? resp_rdata : '0;
+    apb_rsp.pslverr = !resp_good;
   end
 
   // Four-phase handshake, core side
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy            <= 1'b0;
-      ack_level       <= 1'b0;
-      core_rdata_hold <= '0;
-      core_error_hold <= 1'b0;
+      busy      <= 1'b0;
+      ack_level <= 1'b0;
     end else begin
       if (core_req) begin
         busy <= 1'b1;
       end
       if (busy && core_done) begin
-        busy            <= 1'b0;
-        ack_level       <= 1'b1;
-        core_rdata_hold <= core_rdata;
-        core_error_hold <= core_error;
+        busy      <= 1'b0;
+        ack_level <= 1'b1;
       end
       if (ack_level && !req_sync) begin
         ack_level <= 1'b0;
       end
+    end
+  end
+
+  // Held answer, stable from the acknowledge until the next request
+  always_ff @(posedge clk) begin
+    if (busy && core_done) begin
+      core_rdata_hold <= core_rdata;
+      core_error_hold <= core_error;
     end
   end
 
@@ -185,26 +194,27 @@ module lmg_apb_bridge
   assign core_strb  = hold_strb;
 
 `ifndef SYNTHESIS
-  // Held request fields stay stable while the request is up
+  // Held request fields stay stable from capture until the request falls
   assert property (@(posedge pclk) disable iff (!core_alive)
-    req_level && $past(req_level) |->
+    $past(captured || req_level) |->
       $stable(hold_addr) && $stable(hold_wdata) && $stable(hold_strb) && $stable(hold_write))
   else $error("lmg_apb_bridge: request changed while in flight");
 
-  // A request starts only with the previous handshake closed
+  // A request rises only for a transfer that the APB side was still sending, with the previous
+  // handshake closed
   assert property (@(posedge pclk) disable iff (!core_alive)
-    $rose(req_level) |-> !$past(ack_sync))
-  else $error("lmg_apb_bridge: request raised over an open acknowledge");
+    $rose(req_level) |-> $past(captured) && $past(apb_state == ApbSend) && !$past(ack_sync))
+  else $error("lmg_apb_bridge: request raised without a transfer being sent");
 
   // One completion per access
   assert property (@(posedge pclk) disable iff (!presetn)
     apb_rsp.pready |=> !apb_rsp.pready)
   else $error("lmg_apb_bridge: pready held for two cycles");
 
-  // Every transfer completes with PSLVERR while the core is in reset
+  // A good answer only with the acknowledge of a live core
   assert property (@(posedge pclk) disable iff (!presetn)
-    apb_rsp.pready && !core_alive |-> apb_rsp.pslverr)
-  else $error("lmg_apb_bridge: transfer completed without PSLVERR in core reset");
+    $rose(resp_good) |-> $past(ack_sync) && $past(core_alive) && apb_rsp.pready)
+  else $error("lmg_apb_bridge: good answer without an acknowledge");
 
   // Core answers only a request it took
   assert property (@(posedge clk) disable iff (!rst_n)
