@@ -1028,6 +1028,124 @@ the earlier steps assumed and the later steps assumed in the cycle before, which
 because the first invariant to fail would fail its own step. With ``ProofStep`` left at -1 the
 harness asserts every step at once.
 
+Register block unit test
+------------------------
+
+The unit test ``unit_regs`` (``dv/unit/regs/tb_regs.sv``) joins ``lmg_apb_bridge`` to
+``lmg_regs`` of the security build, with ``lmg_red_regs`` and four ``lmg_sec_regs`` behind the
+windows or, where the table says so, models of the windows that answer 1 to 4 cycles after a
+request. It drives APB4 transfers and checks every answer against a model of the register map of
+the interface specification. Build it with ``make build/unit_regs/Vtb_regs`` and run it as
+``build/unit_regs/Vtb_regs +verilator+rand+reset+2 +verilator+seed+1``. It prints each case as it
+starts and ends with ``PASS tb_regs``. The clocks run with periods of 4 ps (``clk``) and 6 ps
+(``pclk``) until the reset sweeps, which set their own periods.
+
+============================ ================================================== ================
+Case                         What it checks                                     Covers
+============================ ================================================== ================
+``reset values``             ID, BUILD, SCRATCH and every read-write port       Register map
+                             register read their reset values, and the port
+                             control outputs match them
+``scratch with byte          24 writes of random data with random strobes, the  Byte strobes
+strobes``                    first with none, change only the strobed bytes
+``port registers``           400 random writes of the eight read-write port     Register map,
+                             registers, half of them with random strobes and    byte strobes
+                             the first of each register with none, read back
+                             on their writable bits. A retrain bit written
+                             with byte 0 pulses ``retrain`` once, and the
+                             control outputs follow every write
+``PORT_CTRL byte strobes``   A write without byte 0 changes nothing and starts  Byte strobes
+                             no retrain
+``status and sequence``      STATUS and SEQ follow 32 random port status words  Register map
+``event counters``           Random events on every port for 500 cycles are     Counters
+                             counted exactly, and IRQ_STATUS has the bit of
+                             every counter that moved
+``interrupts``               IRQ_SUMMARY and ``irq`` follow the enabled port    Interrupts
+                             status bits and the reduction and security
+                             interrupts
+``IRQ_STATUS write 1 to      Clearing every bit, and clearing in the cycle of   Where requests
+clear``, ``COUNTER_CLEAR``   an event, which leaves that event's status bit     meet
+                             set. A counter clear in the cycle of an event
+                             leaves every counter at zero
+``IRQ_STATUS and             Clears act only on strobed bytes, and              Byte strobes
+COUNTER_CLEAR byte strobes`` COUNTER_CLEAR only with byte 0
+``unit windows``             200 random accesses to the window models reach     Address map
+                             only the addressed window with their offset,
+                             direction and data, and return its answer or its
+                             error
+``reduction and security     1,500 writes with random strobes to every kind of  Byte strobes
+register files with byte     writable window register, read back and seen at
+strobes``                    the outputs. Context clears and key loads
+                             happen as the register map gives, and only with
+                             byte 0 strobed
+Window IRQ_STATUS and        Clears of the reduction and security windows act   Byte strobes
+counter clears               only with byte 0 strobed
+``unmapped addresses and     Unused offsets and blocks end with PSLVERR, and    Register map
+read-only registers``        writes to ID and STATUS are ignored
+``APB reset alone``          A write in the first cycle after an APB reset      Clocks and
+                             completes OKAY and the port registers keep their   resets
+                             values
+``core reset``               A write and a read during a core reset end with    Clocks and
+                             PSLVERR, and SCRATCH reads 0 afterwards            resets
+``core reset over a read``   A read of SCRATCH, written with a fresh nonzero    Clocks and
+                             value before each point, and a read of ID. At each resets
+                             point ``rst_n`` falls 0.101 ns after the setup
+                             edge plus a multiple of 0.25 ns, up to two
+                             ``pclk`` periods after an undisturbed read ends.
+                             The reset is held four periods of the slower
+                             clock, and the next transfer starts at least two
+                             ``clk`` edges and three ``pclk`` edges after its
+                             release. A transfer still open when ``rst_n``
+                             falls, with PREADY low or high, must end with
+                             PSLVERR, and a read that ends OKAY must return
+                             the value. Fails unless each run has points that
+                             end with PSLVERR, points that end OKAY and points
+                             at which the core had answered (``core_done`` at
+                             the bridge) while PREADY was low
+``APB reset over a write``   A write of a fresh value to SCRATCH and to         Clocks and
+                             VC_WEIGHT of port 1 (0x1404), with all strobes and resets
+                             with random strobes on alternate points. At each
+                             point ``presetn`` falls between two ``clk`` and
+                             one ``pclk`` periods before ``core_req`` rises
+                             and two periods of each clock after (but not
+                             before 0.101 ns after the setup edge), in steps of
+                             0.25 ns from one ``pclk`` period before to one
+                             ``pclk`` period after the core took the request,
+                             and of 0.5 ns beyond. It is held three ``pclk``
+                             periods, and the register is read in the first
+                             cycle after it rises, which must end OKAY. A write
+                             whose access phase the bridge sampled before
+                             ``presetn`` fell must be applied whole and reach
+                             the core once with its address, data and strobes.
+                             A write reset before that must not be applied.
+                             The core must take no other request, and SCRATCH
+                             and every read-write port register must keep
+                             their values, read back at each point, as must
+                             the reduction and security control registers,
+                             read back after each run. Fails unless each run
+                             has points at which ``presetn`` fell between the
+                             rise of ``core_req`` and the next ``clk`` edge
+============================ ================================================== ================
+
+Both sweeps run at three pairs of ``clk`` and ``pclk`` periods: 2.0 and 3.0 ns (the ratio of
+the other cases), 2.08 and 5.2 ns, and 5.2 and 2.08 ns, where ``pclk`` is the faster clock. Run
+them at one other pair with ``+sweep_clk=PS +sweep_pclk=PS``, each a multiple of 8 ps. The
+testbench parks both clocks to change their periods and restarts ``pclk`` 2 ps after ``clk``, so
+every edge of either clock lies on an even picosecond and every sweep point on an odd one. Each
+point starts at a ``pclk`` edge in the same phase to ``clk``, after the last handshake has
+closed, so the offsets of one run mean the same at every point.
+
+Each run prints one letter per point. In the core reset sweep, ``W`` means that PREADY was low
+and the core had not answered when ``rst_n`` fell, ``A`` that PREADY was low after the answer,
+``P`` that PREADY was high and ``D`` that the transfer had ended. In the APB reset sweep, ``b``
+means that ``presetn`` fell before ``core_req`` rose, ``i`` inside that ``core_req`` cycle and
+``a`` after the core took the request, in capitals when the write was applied. ``X`` marks a
+failing point. The first four failures of each letter are printed with ``FAIL``, and the test
+fails after the sweeps if any point failed.
+
+In ``make test`` (test ``unit_regs``) the whole run took 13 s, of which the core reset sweep
+took about 1.5 s and the APB reset sweep about 8 s.
+
 Gate-level simulation
 ---------------------
 

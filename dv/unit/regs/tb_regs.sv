@@ -36,6 +36,16 @@ module tb_regs;
   localparam logic [31:0] EventMask = 32'((64'd1 << NumPortEvents) - 1);
   localparam int unsigned WindowAccesses = 1500;
 
+  // Reset sweeps: clock periods in ps (the testbench's own ratio first), step and limits
+  localparam int unsigned NumRatios = 3;
+  localparam int unsigned SweepClkPeriod[NumRatios] = '{2000, 2080, 5200};
+  localparam int unsigned SweepPclkPeriod[NumRatios] = '{3000, 5200, 2080};
+  localparam int unsigned ClockSkew = 2;
+  localparam int unsigned SweepStep = 250;
+  localparam int unsigned SweepFirst = 101;
+  localparam int unsigned SweepTimeout = 200;
+  localparam int unsigned FailuresShown = 4;
+
   // Reduction window offsets
   localparam logic [13:0] RedCtrl = 14'h000;
   localparam logic [13:0] RedPortMask = 14'h004;
@@ -236,18 +246,46 @@ module tb_regs;
     );
   end
 
-  // Core clock period 4, APB clock period 6
-  initial clk = 1'b0;
-  always #2 clk = ~clk;
-  initial pclk = 1'b0;
-  always #3 pclk = ~pclk;
+  // Core clock period 4, APB clock period 6, until set_clocks retimes them
+  int unsigned clk_half = 2;
+  int unsigned pclk_half = 3;
+  bit          clocks_hold;
+  bit          clk_parked;
+  bit          pclk_parked;
+  longint      clocks_start;
 
-  // Cycle counter and watchdog
+  initial clk = 1'b0;
+  always begin
+    #(clk_half) clk = ~clk;
+    if (clocks_hold && !clk) begin
+      clk_parked = 1'b1;
+      wait (!clocks_hold);
+      clk_parked = 1'b0;
+    end
+  end
+
+  // pclk restarts ClockSkew after clk. With half periods in multiples of 4 ps, every edge of
+  // either clock then falls on an even time and no two edges coincide.
+  initial pclk = 1'b0;
+  always begin
+    #(pclk_half) pclk = ~pclk;
+    if (clocks_hold && !pclk) begin
+      pclk_parked = 1'b1;
+      wait (!clocks_hold);
+      pclk_parked = 1'b0;
+      #(ClockSkew);
+    end
+  end
+
+  // Cycle counter and watchdog, restarted by each reset sweep
   longint unsigned cycle;
+  longint unsigned watchdog_base;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) $fatal(1, "tb_regs: watchdog expired at cycle %0d", cycle);
+    if (cycle - watchdog_base > WatchdogCycles) begin
+      $fatal(1, "tb_regs: watchdog expired at cycle %0d", cycle);
+    end
   end
 
   // Window models answer after a random delay
@@ -665,6 +703,18 @@ module tb_regs;
     check_sec_outputs(port);
   endtask
 
+  // Return every model to its reset value after a core reset
+  task automatic clear_models();
+    scratch_value = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int r = 0; r < NumRw; r++) rw_value[p][r] = rw_reset[r];
+      for (int e = 0; e < NumPortEvents; e++) event_count[p][e] = 0;
+      event_seen[p] = '0;
+      sec_model[p].delete();
+    end
+    red_model.delete();
+  endtask
+
   // Core reset pulse, with the APB side left running
   task automatic core_reset();
     @(negedge clk);
@@ -672,11 +722,594 @@ module tb_regs;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (6) @(posedge pclk);
-    scratch_value = '0;
+    clear_models();
+  endtask
+
+  // Reset sweep helpers
+  function automatic longint gcd(longint a, longint b);
+    longint rest;
+    while (b != 0) begin
+      rest = a % b;
+      a    = b;
+      b    = rest;
+    end
+    return a;
+  endfunction
+
+  function automatic string ns(longint t);
+    if (t < 0) return $sformatf("-%0d.%03d", -t / 1000, -t % 1000);
+    return $sformatf("%0d.%03d", t / 1000, t % 1000);
+  endfunction
+
+  // Park both clocks low and restart them with new periods
+  task automatic set_clocks(int unsigned clk_period, int unsigned pclk_period);
+    if (clk_period % 8 != 0 || pclk_period % 8 != 0) begin
+      $fatal(1, "tb_regs: clock periods of %0d ps and %0d ps are not multiples of 8 ps", clk_period,
+             pclk_period);
+    end
+    clocks_hold = 1'b1;
+    wait (clk_parked && pclk_parked);
+    clk_half     = clk_period / 2;
+    pclk_half    = pclk_period / 2;
+    clocks_start = $time;
+    clocks_hold  = 1'b0;
+    repeat (4) @(posedge pclk);
+  endtask
+
+  function automatic bit on_clock_edge(longint t);
+    return (t - clocks_start) % longint'(clk_half) == 0 ||
+           (t - clocks_start - ClockSkew) % longint'(pclk_half) == 0;
+  endfunction
+
+  // Let the handshake of the last transfer close, then wait for a pclk edge in the same phase to
+  // clk as at every other sweep point
+  task automatic align_pclk();
+    longint period;
+    longint first;
+    repeat (4) @(posedge clk);
+    repeat (4) @(posedge pclk);
+    period = 4 * longint'(clk_half) * longint'(pclk_half) / gcd(2 * clk_half, 2 * pclk_half);
+    first  = clocks_start + ClockSkew + pclk_half;
+    do @(posedge pclk); while (($time - first) % period != 0);
+  endtask
+
+  // Requests and answers at the boundary between bridge and register block
+  typedef struct {
+    longint                 rise;
+    longint                 sampled;
+    bit                     write;
+    logic [ApbAddrBits-1:0] addr;
+    logic [ApbDataBits-1:0] wdata;
+    logic [3:0]             strb;
+  } core_request_t;
+
+  bit            boundary_watch;
+  longint        core_req_rise;
+  longint        core_answer;
+  core_request_t core_requests[$];
+  logic          core_req_q;
+
+  always @(posedge core_req) core_req_rise = $time;
+
+  always @(posedge clk) begin
+    if (boundary_watch) begin
+      if (core_done && core_answer < 0) core_answer = $time;
+      if (core_req && (!core_req_q || core_requests.size() == 0 ||
+                       core_requests[$].write != core_write ||
+                       core_requests[$].addr !== core_addr ||
+                       core_requests[$].wdata !== core_wdata ||
+                       core_requests[$].strb !== core_strb)) begin
+        core_requests.push_back('{core_req_rise, $time, core_write, core_addr, core_wdata,
+                                  core_strb});
+      end
+    end
+    core_req_q <= core_req;
+  end
+
+  // One APB transfer from the current pclk edge, given up when an APB reset aborts it
+  bit     sweep_abort;
+  bit     sweep_complete;
+  longint sweep_end;
+
+  task automatic sweep_transfer(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                                input logic [3:0] strb, output logic [31:0] rdata,
+                                output bit error, output bit done);
+    int unsigned waited;
+    sweep_abort    = 1'b0;
+    sweep_complete = 1'b0;
+    rdata          = '0;
+    error          = 1'b0;
+    done           = 1'b0;
+    apb_req.psel    <= 1'b1;
+    apb_req.penable <= 1'b0;
+    apb_req.pwrite  <= write;
+    apb_req.paddr   <= addr;
+    apb_req.pwdata  <= wdata;
+    apb_req.pstrb   <= write ? strb : 4'h0;
+    apb_req.pprot   <= 3'b000;
+    @(posedge pclk);
+    if (sweep_abort) return;
+    apb_req.penable <= 1'b1;
+    waited = 0;
+    forever begin
+      @(posedge pclk);
+      if (sweep_abort) return;
+      if (apb_rsp.pready) break;
+      waited++;
+      if (waited == SweepTimeout) begin
+        $fatal(1, "tb_regs: %s of %h without PREADY for %0d pclk cycles",
+               write ? string'("write") : string'("read"), addr, SweepTimeout);
+      end
+    end
+    rdata          = apb_rsp.prdata;
+    error          = apb_rsp.pslverr;
+    done           = 1'b1;
+    sweep_complete = 1'b1;
+    sweep_end      = $time;
+    apb_req.psel    <= 1'b0;
+    apb_req.penable <= 1'b0;
+    transfers++;
+  endtask
+
+  // Failures of the sweeps are counted, and the first of each case of a sweep are shown
+  int unsigned sweep_failures;
+  int unsigned run_failures;
+  int unsigned case_failures[string];
+
+  task automatic sweep_fail(string point_case, string text);
+    sweep_failures++;
+    run_failures++;
+    if (!case_failures.exists(point_case)) case_failures[point_case] = 0;
+    case_failures[point_case]++;
+    if (case_failures[point_case] <= FailuresShown) $display("tb_regs: FAIL %s", text);
+  endtask
+
+  // Core reset swept over one read, from its setup phase to past PREADY
+  task automatic core_reset_sweep(int unsigned clk_period, int unsigned pclk_period, bit read_id);
+    logic [15:0] addr;
+    logic [31:0] value;
+    logic [31:0] rdata;
+    bit          error;
+    bit          done;
+    string       name;
+    string       cases;
+    longint      start;
+    longint      answer_at;
+    longint      ready_at;
+    longint      last;
+    longint      hold;
+    int unsigned points;
+    int unsigned errors;
+    int unsigned okays;
+    int unsigned answered;
+
+    addr  = read_id ? AddrId : AddrScratch;
+    name  = $sformatf("core reset sweep at clk %s ns and pclk %s ns, read of %s", ns(clk_period),
+                      ns(pclk_period), read_id ? string'("ID") : string'("SCRATCH"));
+    hold  = 4 * longint'((clk_period > pclk_period) ? clk_period : pclk_period);
+    cases = "";
+    points = 0;
+    errors = 0;
+    okays = 0;
+    answered = 0;
+    run_failures = 0;
+    case_failures.delete();
+    watchdog_base = cycle;
+
+    // Time an undisturbed read
+    value = 32'h4C4D_474C;
+    if (!read_id) begin
+      do value = $urandom(); while (value == '0);
+      @(posedge pclk);
+      sweep_transfer(1'b1, AddrScratch, value, 4'hF, rdata, error, done);
+      if (error) $fatal(1, "tb_regs: %s: write of SCRATCH answered PSLVERR", name);
+    end
+    align_pclk();
+    start = $time;
+    core_answer = -1;
+    boundary_watch = 1'b1;
+    sweep_transfer(1'b0, addr, '0, 4'h0, rdata, error, done);
+    boundary_watch = 1'b0;
+    if (error || rdata !== value || core_answer < 0) begin
+      $fatal(1, "tb_regs: %s: undisturbed read returned %h with PSLVERR %0d, expected %h", name,
+             rdata, error, value);
+    end
+    answer_at = core_answer - start;
+    ready_at  = sweep_end - start;
+    last      = ready_at + 2 * longint'(pclk_period);
+
+    for (longint offset = SweepFirst; offset <= last; offset += SweepStep) begin
+      longint fall;
+      bit     was_done;
+      bit     was_ready;
+      bit     was_answered;
+      string  point;
+      string  code;
+      bit     failed;
+
+      // Known value in SCRATCH
+      if (!read_id) begin
+        do value = $urandom(); while (value == '0);
+        @(posedge pclk);
+        sweep_transfer(1'b1, AddrScratch, value, 4'hF, rdata, error, done);
+        if (error) begin
+          sweep_fail("S", $sformatf("%s: write of SCRATCH after the APB side saw the core %s",
+                                    name, "leave reset: expected OKAY, seen PSLVERR"));
+        end
+      end
+
+      // Read, with the core reset asserted offset after the setup edge
+      align_pclk();
+      start = $time;
+      core_answer = -1;
+      boundary_watch = 1'b1;
+      fork
+        sweep_transfer(1'b0, addr, '0, 4'h0, rdata, error, done);
+        begin
+          #(offset);
+          fall = $time;
+          if (on_clock_edge(fall)) begin
+            $fatal(1, "tb_regs: %s: reset at %0d ps is on a clock edge", name, fall);
+          end
+          was_done     = sweep_complete;
+          was_ready    = apb_rsp.pready;
+          was_answered = core_answer >= 0;
+          rst_n = 1'b0;
+          #(hold);
+          rst_n = 1'b1;
+        end
+      join
+      boundary_watch = 1'b0;
+
+      // Wait for the core to leave reset and for the APB side to see it
+      repeat (2) @(posedge clk);
+      repeat (2) @(posedge pclk);
+      clear_models();
+
+      // Classify and check the point
+      point  = $sformatf("%s: rst_n fell %s ns after the setup edge", name, ns(offset));
+      failed = 1'b0;
+      if (was_done) code = "D";
+      else if (was_ready) code = "P";
+      else if (was_answered) code = "A";
+      else code = "W";
+      if (!done) begin
+        sweep_fail(code, $sformatf("%s: the transfer did not complete", point));
+        failed = 1'b1;
+      end else if (was_done && error) begin
+        sweep_fail(code, $sformatf("%s, after the transfer ended: expected OKAY, seen PSLVERR",
+                                   point));
+        failed = 1'b1;
+      end else if (!was_done && !error) begin
+        sweep_fail(code, $sformatf("%s with PREADY %s: expected PSLVERR, seen OKAY with PRDATA %h",
+                                   point, was_ready ? string'("high") :
+                                   was_answered ? string'("low after the core answered") :
+                                                  string'("low"), rdata));
+        failed = 1'b1;
+      end else if (!error && rdata !== value) begin
+        sweep_fail(code, $sformatf("%s: expected PRDATA %h with OKAY, seen %h", point, value,
+                                   rdata));
+        failed = 1'b1;
+      end
+      if (error) errors++;
+      else okays++;
+      if (code == "A") answered++;
+      cases = {cases, failed ? "X" : code};
+      points++;
+    end
+
+    $display("tb_regs: %s: %0d points from %s ns to %s ns after the setup edge", name, points,
+             ns(SweepFirst), ns(last));
+    $display("tb_regs:   undisturbed read answered at %s ns and ended at %s ns", ns(answer_at),
+             ns(ready_at));
+    $display("tb_regs:   cases %s", cases);
+    $display("tb_regs:   %0d PSLVERR, %0d OKAY, %0d after the answer with PREADY low, %0d failed",
+             errors, okays, answered, run_failures);
+    if (errors == 0 || okays == 0 || answered == 0) begin
+      sweep_fail("H", $sformatf("%s: %0d PSLVERR, %0d OKAY and %0d after the answer, none may be 0",
+                                name, errors, okays, answered));
+    end
+  endtask
+
+  // Model values of the registers that the APB reset sweep writes
+  function automatic logic [31:0] target_value(bit port_target);
+    return port_target ? rw_value[1][1] : scratch_value;
+  endfunction
+
+  function automatic logic [3:0] writable_bytes(logic [31:0] mask);
+    logic [3:0] bytes;
+    for (int b = 0; b < 4; b++) bytes[b] = |mask[8*b+:8];
+    return bytes;
+  endfunction
+
+  // Write data that changes every strobed writable byte
+  function automatic logic [31:0] fresh_data(logic [31:0] old_value, logic [31:0] mask,
+                                             logic [3:0] strb);
+    logic [31:0] data;
+    logic [7:0]  flip;
+    data = $urandom();
+    for (int b = 0; b < 4; b++) begin
+      if (strb[b] && mask[8*b+:8] != '0) begin
+        do flip = 8'($urandom()) & mask[8*b+:8]; while (flip == '0);
+        data[8*b+:8] = old_value[8*b+:8] ^ flip;
+      end
+    end
+    return data;
+  endfunction
+
+  // Give every modeled read-write register a random value
+  task automatic program_registers();
+    logic [31:0] wdata;
+    wdata = $urandom();
+    write_reg(AddrScratch, wdata);
+    scratch_value = wdata;
     for (int p = 0; p < NumPorts; p++) begin
-      for (int r = 0; r < NumRw; r++) rw_value[p][r] = rw_reset[r];
-      for (int e = 0; e < NumPortEvents; e++) event_count[p][e] = 0;
-      event_seen[p] = '0;
+      for (int r = 0; r < NumRw; r++) begin
+        wdata = $urandom();
+        write_reg(port_addr(p, rw_offset[r]), wdata);
+        rw_value[p][r] = wdata & rw_mask[r];
+      end
+      check_port_ctrl(p);
+    end
+    foreach (red_control_offsets[k]) begin
+      red_write(KindRedControl, red_control_offsets[k], $urandom(), 4'hF);
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      sec_write(KindSecControl, p, SecCtrl, $urandom(), 4'hF);
+      sec_write(KindSecControl, p, SecIrqEnable, $urandom(), 4'hF);
+    end
+  endtask
+
+  // Read one register in a sweep and compare it with its model
+  task automatic sweep_check_reg(logic [15:0] addr, logic [31:0] model, string point_case,
+                                 string point);
+    logic [31:0] rdata;
+    bit          error;
+    bit          done;
+    @(posedge pclk);
+    sweep_transfer(1'b0, addr, '0, 4'h0, rdata, error, done);
+    if (error) begin
+      sweep_fail(point_case, $sformatf("%s: read of %h: expected OKAY, seen PSLVERR", point, addr));
+    end else if (rdata !== model) begin
+      sweep_fail(point_case, $sformatf("%s: register %h: expected %h, seen %h", point, addr, model,
+                                       rdata));
+    end
+  endtask
+
+  // Read back every other modeled register of the global and port blocks, and with windows set
+  // the modeled registers of the reduction and security windows
+  task automatic check_other_registers(logic [15:0] target, bit windows, string point_case,
+                                       string point);
+    if (target != AddrScratch) sweep_check_reg(AddrScratch, scratch_value, point_case, point);
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int r = 0; r < NumRw; r++) begin
+        if (port_addr(p, rw_offset[r]) != target) begin
+          sweep_check_reg(port_addr(p, rw_offset[r]), rw_value[p][r], point_case, point);
+        end
+      end
+      check_port_ctrl(p);
+    end
+    if (windows) begin
+      foreach (red_control_offsets[k]) begin
+        sweep_check_reg(RedBase + 16'(red_control_offsets[k]), red_value(red_control_offsets[k]),
+                        point_case, point);
+      end
+      check_red_outputs(0);
+      for (int p = 0; p < NumPorts; p++) begin
+        sweep_check_reg(SecBase + 16'(p) * 16'h1000 + 16'(SecCtrl), sec_value(p, SecCtrl),
+                        point_case, point);
+        sweep_check_reg(SecBase + 16'(p) * 16'h1000 + 16'(SecIrqEnable),
+                        sec_value(p, SecIrqEnable), point_case, point);
+        check_sec_outputs(p);
+      end
+    end
+  endtask
+
+  // APB reset swept around the cycle in which a write reaches the core
+  task automatic apb_reset_sweep(int unsigned clk_period, int unsigned pclk_period,
+                                 bit port_target);
+    logic [15:0] addr;
+    logic [31:0] mask;
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] wdata;
+    logic [31:0] rdata;
+    logic [3:0]  strb;
+    bit          error;
+    bit          done;
+    string       name;
+    string       cases;
+    longint      start;
+    longint      request_at;
+    longint      ready_at;
+    longint      first;
+    longint      last;
+    longint      fine_first;
+    longint      fine_last;
+    longint      hold;
+    int unsigned points;
+    int unsigned in_cycle_points;
+    int unsigned applied_points;
+
+    addr  = port_target ? port_addr(1, PortVcWeight) : AddrScratch;
+    mask  = port_target ? rw_mask[1] : 32'hFFFF_FFFF;
+    name  = $sformatf("APB reset sweep at clk %s ns and pclk %s ns, write of %s", ns(clk_period),
+                      ns(pclk_period),
+                      port_target ? string'("VC_WEIGHT of port 1") : string'("SCRATCH"));
+    hold  = 3 * longint'(pclk_period);
+    cases = "";
+    points = 0;
+    in_cycle_points = 0;
+    applied_points = 0;
+    run_failures = 0;
+    case_failures.delete();
+    watchdog_base = cycle;
+
+    // Time an undisturbed write
+    old_value = target_value(port_target);
+    strb      = 4'hF;
+    wdata     = fresh_data(old_value, mask, strb);
+    align_pclk();
+    start = $time;
+    core_requests.delete();
+    boundary_watch = 1'b1;
+    sweep_transfer(1'b1, addr, wdata, strb, rdata, error, done);
+    boundary_watch = 1'b0;
+    if (error || core_requests.size() != 1 || !core_requests[0].write ||
+        core_requests[0].addr !== addr || core_requests[0].wdata !== wdata ||
+        core_requests[0].strb !== strb) begin
+      $fatal(1, "tb_regs: %s: undisturbed write answered PSLVERR %0d with %0d core requests", name,
+             error, core_requests.size());
+    end
+    if (port_target) rw_value[1][1] = wdata & mask;
+    else scratch_value = wdata;
+    request_at = core_requests[0].rise - start;
+    ready_at   = sweep_end - start;
+
+    // Steps of SweepStep from a pclk period before core_req rises to a pclk period after the
+    // core took the request, and twice as far apart beyond
+    first      = request_at - 2 * longint'(clk_period) - longint'(pclk_period);
+    last       = request_at + 2 * longint'(clk_period) + 2 * longint'(pclk_period);
+    fine_first = request_at - longint'(pclk_period);
+    fine_last  = request_at + longint'(clk_period) + longint'(pclk_period);
+    if (first < longint'(SweepFirst)) first = SweepFirst;
+    first = first | 1;
+
+    for (longint offset = first; offset <= last;
+         offset += (offset >= fine_first && offset <= fine_last) ? SweepStep : 2 * SweepStep) begin
+      longint      fall;
+      longint      read_start;
+      bit          was_done;
+      bit          sent;
+      bit          crossed;
+      bit          in_cycle;
+      bit          applied;
+      bit          kept;
+      int unsigned writes;
+      int unsigned failures_before;
+      logic [31:0] value;
+      bit          read_error;
+      bit          read_done;
+      string       point;
+      string       code;
+
+      // Fresh value, with random strobes on every other point
+      old_value = target_value(port_target);
+      strb = 4'hF;
+      if (points % 2 == 1) begin
+        do strb = 4'($urandom_range(1, 15)); while ((strb & writable_bytes(mask)) == '0);
+      end
+      wdata     = fresh_data(old_value, mask, strb);
+      new_value = (old_value & ~(mask & byte_mask(strb))) | (wdata & mask & byte_mask(strb));
+
+      // Write, with presetn asserted offset after the setup edge
+      align_pclk();
+      start = $time;
+      core_requests.delete();
+      boundary_watch = 1'b1;
+      fork
+        sweep_transfer(1'b1, addr, wdata, strb, rdata, error, done);
+        begin
+          #(offset);
+          fall = $time;
+          if (on_clock_edge(fall)) begin
+            $fatal(1, "tb_regs: %s: reset at %0d ps is on a clock edge", name, fall);
+          end
+          was_done = sweep_complete;
+          presetn = 1'b0;
+          sweep_abort = 1'b1;
+          apb_req.psel    <= 1'b0;
+          apb_req.penable <= 1'b0;
+          #(hold);
+          presetn = 1'b1;
+        end
+      join
+
+      // Read the register in the first cycle after presetn rises
+      @(posedge pclk);
+      read_start = $time;
+      sweep_transfer(1'b0, addr, '0, 4'h0, value, read_error, read_done);
+      boundary_watch = 1'b0;
+
+      // Classify the point by the request seen at the register block. The bridge sends the write
+      // at the edge that samples its access phase, two pclk edges after the setup edge.
+      sent     = fall > start + 2 * longint'(pclk_period);
+      crossed  = core_requests.size() != 0 && core_requests[0].rise < fall;
+      in_cycle = crossed && fall < core_requests[0].sampled;
+      code     = in_cycle ? "i" : crossed ? "a" : "b";
+      point    = $sformatf("%s: presetn fell %s ns after the setup edge, %s ns from core_req", name,
+                           ns(offset), ns(fall - start - request_at));
+      failures_before = sweep_failures;
+
+      // Every request that the core took must be the write whole, or the read that follows
+      writes = 0;
+      foreach (core_requests[i]) begin
+        core_request_t seen;
+        seen = core_requests[i];
+        if (seen.write) begin
+          writes++;
+          if (seen.addr !== addr || seen.wdata !== wdata || seen.strb !== strb) begin
+            sweep_fail(code, $sformatf("%s: core took %h %b to %h at %s ns, expected %h %b %h",
+                                       point, seen.wdata, seen.strb, seen.addr,
+                                       ns(seen.sampled - start), wdata, strb, addr));
+          end
+        end else if (seen.sampled < read_start || seen.addr !== addr) begin
+          sweep_fail(code, $sformatf("%s: core took a read of %h at %s ns not issued by APB", point,
+                                     seen.addr, ns(seen.sampled - start)));
+        end
+      end
+      if (writes != (sent ? 1 : 0)) begin
+        sweep_fail(code, $sformatf("%s: core took %0d writes of a write %s", point, writes,
+                                   sent ? string'("sent to it") : string'("never sent")));
+      end
+      if (done && error) sweep_fail(code, $sformatf("%s: write answered PSLVERR", point));
+
+      // The write is applied whole or not at all, and whole once it reached the core
+      applied = 1'b0;
+      if (!read_done || read_error) begin
+        sweep_fail(code, $sformatf("%s: read in the first cycle after presetn: seen %s, not OKAY",
+                                   point, read_done ? string'("PSLVERR") : string'("none")));
+      end else begin
+        applied = value === new_value;
+        kept    = value === old_value;
+        if (!applied && !kept) begin
+          sweep_fail(code, $sformatf("%s: expected %h (not applied) or %h (applied), seen %h",
+                                     point, old_value, new_value, value));
+        end else if (!applied && (sent || crossed || was_done)) begin
+          sweep_fail(code, $sformatf("%s: write %s: expected %h, seen %h (not applied)", point,
+                                     was_done ? string'("ended OKAY") :
+                                     crossed ? string'("had reached the core") :
+                                               string'("was sent at its access phase"),
+                                     new_value, value));
+        end else if (applied && !sent) begin
+          sweep_fail(code, $sformatf("%s: reset before the access phase: expected %h, seen %h",
+                                     point, old_value, value));
+        end
+      end
+      if (applied) begin
+        if (port_target) rw_value[1][1] = new_value;
+        else scratch_value = new_value;
+        applied_points++;
+      end
+
+      // Nothing else changed
+      check_other_registers(addr, 1'b0, code, point);
+
+      if (in_cycle) in_cycle_points++;
+      cases = {cases, (sweep_failures != failures_before) ? "X" : applied ? code.toupper() : code};
+      points++;
+    end
+    check_other_registers(addr, 1'b1, "E", $sformatf("%s: after the sweep", name));
+
+    $display("tb_regs: %s: %0d points from %s ns to %s ns after the setup edge", name, points,
+             ns(first), ns(last));
+    $display("tb_regs:   undisturbed write reached the core at %s ns and ended at %s ns",
+             ns(request_at), ns(ready_at));
+    $display("tb_regs:   cases %s", cases);
+    $display("tb_regs:   %0d inside the core_req cycle, %0d applied, %0d failed", in_cycle_points,
+             applied_points, run_failures);
+    if (in_cycle_points == 0) begin
+      sweep_fail("H", $sformatf("%s: no point inside the core_req cycle", name));
     end
   endtask
 
@@ -688,6 +1321,10 @@ module tb_regs;
     logic [3:0]  strb;
     bit          error;
     int unsigned pulses;
+    int          seed;
+    int unsigned sweep_clk;
+    int unsigned sweep_pclk;
+    int unsigned ratios;
 
     apb_req       = '0;
     port_status   = '0;
@@ -1117,6 +1754,42 @@ module tb_regs;
     repeat (6) @(posedge pclk);
     scratch_value = '0;
     expect_reg(AddrScratch, 32'h0, "SCRATCH after a core reset");
+
+    // Core reset over a read, then APB reset over a write, at each clock ratio
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 0;
+    ratios = NumRatios;
+    if ($value$plusargs("sweep_clk=%d", sweep_clk) &&
+        $value$plusargs("sweep_pclk=%d", sweep_pclk)) begin
+      ratios = 1;
+    end
+    $display("tb_regs: reset sweeps, seed %0d", seed);
+    core_reset();
+    for (int k = 0; k < ratios; k++) begin
+      if (ratios == NumRatios) begin
+        sweep_clk  = SweepClkPeriod[k];
+        sweep_pclk = SweepPclkPeriod[k];
+      end
+      $display("tb_regs: core reset over a read at clk %s ns and pclk %s ns", ns(sweep_clk),
+               ns(sweep_pclk));
+      set_clocks(sweep_clk, sweep_pclk);
+      core_reset_sweep(sweep_clk, sweep_pclk, 1'b0);
+      core_reset_sweep(sweep_clk, sweep_pclk, 1'b1);
+    end
+    real_windows = 1'b1;
+    program_registers();
+    for (int k = 0; k < ratios; k++) begin
+      if (ratios == NumRatios) begin
+        sweep_clk  = SweepClkPeriod[k];
+        sweep_pclk = SweepPclkPeriod[k];
+      end
+      $display("tb_regs: APB reset over a write at clk %s ns and pclk %s ns", ns(sweep_clk),
+               ns(sweep_pclk));
+      set_clocks(sweep_clk, sweep_pclk);
+      apb_reset_sweep(sweep_clk, sweep_pclk, 1'b0);
+      apb_reset_sweep(sweep_clk, sweep_pclk, 1'b1);
+    end
+    real_windows = 1'b0;
+    if (sweep_failures != 0) $fatal(1, "tb_regs: %0d reset sweep checks failed", sweep_failures);
 
     $display("tb_regs: %0d APB transfers in %0d cycles", transfers, cycle);
     $display("PASS tb_regs");
