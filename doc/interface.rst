@@ -77,12 +77,13 @@ low on every ``s_axis``, TVALID is low on every ``m_axis``, ``s_vc_ready`` is lo
 lane words are ignored. Until the APB side has seen the core leave reset (two ``pclk`` edges
 after the core's own release), APB transfers complete with PSLVERR and have no effect. A
 transfer that is waiting for the core (PREADY low) when the core reset is asserted completes
-with PSLVERR, even if the core had already answered it. So does a transfer whose PREADY is high
-in the cycle in which the core reset is asserted, because PSLVERR rises with the reset.
+with PSLVERR, even if the core had already answered it. A transfer whose PREADY is already high
+completes with the answer it has.
 
-An APB reset alone resets only the APB transfer state of the bridge. A transfer is sent to the
-core at the first ``pclk`` edge at which the bridge samples its access phase (PSEL and PENABLE
-high) with no earlier handshake open. From then on the APB reset can neither withdraw nor alter
+An APB reset alone resets only the APB transfer state of the bridge. The bridge takes a
+transfer at the first ``pclk`` edge at which it samples its access phase (PSEL and PENABLE high)
+with no earlier handshake open, and sends it to the core at the next edge. An APB reset before
+that edge drops the transfer. From that edge on, the APB reset can neither withdraw nor alter
 it. It completes in the core exactly as written, and if the APB reset came first its response
 is dropped. A transfer started in the first cycle after ``presetn`` rises is held with PREADY
 low while the bridge leaves reset and any open handshake closes, then completes normally. Core
@@ -890,7 +891,8 @@ open                                              its response is dropped
 Registers
 ---------
 
-Registers are 32 bits wide on a 16-bit byte address. Unmapped addresses complete with PSLVERR,
+Registers are 32 bits wide on a 16-bit byte address. PRDATA is zero whenever PSLVERR is set.
+Unmapped addresses complete with PSLVERR,
 including unused offsets inside a context block and contexts beyond those built. Writes to
 read-only registers are ignored and complete without error.
 Counters are 32 bits and saturate. Reserved bits read as zero. The C header

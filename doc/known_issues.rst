@@ -100,6 +100,12 @@ Features not built yet
   ``lmg_red_ctx`` did not finish synthesis (the second run, with the ABC area script, was
   stopped after 44 minutes in ABC mapping), and the timing of ``lmg_red_gate`` run alone did
   not finish, so their timing is not known.
+* The tile figure of ``make synth`` was measured with ``pclk`` and the core clocks as
+  asynchronous clock groups, before the APB bridge kept its handshake in the core reset. The
+  held request fields of the bridge are now bounded to one ``clk`` period on their way through
+  ``lmg_regs`` into ``lmg_red_regs`` and ``lmg_sec_regs``, but ``make synth`` has not been run
+  with that bound, so the tile slack of these paths is not known. The bridge laid out alone
+  meets it (see the synthesis document, section Constraints).
 * ``lmg_sec`` has been timed only bottom-up with leaf models (``make synth-models-lmg_sec``),
   where it meets setup at WC by 307.5 ps (TNS 0) and at BC by 583.3 ps, on the RTL of commit
   ``03deab3``. The worst path runs from the input ``stage_valid`` through the slot select of
@@ -147,6 +153,16 @@ Features not built yet
 Weaknesses found by reasoning or probes
 ---------------------------------------
 
+* A core reset or an APB reset that asserts inside the setup window of a ``pclk`` edge of the
+  bridge is sampled differently by different flops. The bridge is built so that every such
+  outcome is one the interface specification allows (a waiting transfer ends with PSLVERR or
+  with the answer the core gave, and a transfer is dropped or sent whole, once), but simulation
+  cannot show metastable sampling. A random probe of the bridge and ``lmg_regs`` wired as in
+  the tile (66 runs of 6,000 resets each at 11 clock ratios, ``pclk`` from 7 times faster to 7
+  times slower than ``clk``) found no wrong answer, lost or repeated write or hang on the RTL
+  of the bridge that sends one edge after capture. It is not part of ``make test``.
+* The interface specification does not say whether ``POISONED`` counts a result multicast to
+  several ports once or once per port. The tile counts it once per chunk, as ``RESULTS``.
 * ``lmg_red_out`` counts the residue error and the result checksum mismatch of every issued
   beat, also one that a rewind has made stale. Its figures after synthesis and layout were
   measured before these changes, and ``make gatesim-lmg_red_out`` passes with the checksum

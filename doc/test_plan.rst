@@ -1040,92 +1040,100 @@ the interface specification. Build it with ``make build/unit_regs/Vtb_regs`` and
 starts and ends with ``PASS tb_regs``. The clocks run with periods of 4 ps (``clk``) and 6 ps
 (``pclk``) until the reset sweeps, which set their own periods.
 
-============================ ================================================== ================
-Case                         What it checks                                     Covers
-============================ ================================================== ================
-``reset values``             ID, BUILD, SCRATCH and every read-write port       Register map
-                             register read their reset values, and the port
-                             control outputs match them
-``scratch with byte          24 writes of random data with random strobes, the  Byte strobes
-strobes``                    first with none, change only the strobed bytes
-``port registers``           400 random writes of the eight read-write port     Register map,
-                             registers, half of them with random strobes and    byte strobes
-                             the first of each register with none, read back
-                             on their writable bits. A retrain bit written
-                             with byte 0 pulses ``retrain`` once, and the
-                             control outputs follow every write
-``PORT_CTRL byte strobes``   A write without byte 0 changes nothing and starts  Byte strobes
-                             no retrain
-``status and sequence``      STATUS and SEQ follow 32 random port status words  Register map
-``event counters``           Random events on every port for 500 cycles are     Counters
-                             counted exactly, and IRQ_STATUS has the bit of
-                             every counter that moved
-``interrupts``               IRQ_SUMMARY and ``irq`` follow the enabled port    Interrupts
-                             status bits and the reduction and security
-                             interrupts
-``IRQ_STATUS write 1 to      Clearing every bit, and clearing in the cycle of   Where requests
-clear``, ``COUNTER_CLEAR``   an event, which leaves that event's status bit     meet
-                             set. A counter clear in the cycle of an event
-                             leaves every counter at zero
-``IRQ_STATUS and             Clears act only on strobed bytes, and              Byte strobes
-COUNTER_CLEAR byte strobes`` COUNTER_CLEAR only with byte 0
-``unit windows``             200 random accesses to the window models reach     Address map
-                             only the addressed window with their offset,
-                             direction and data, and return its answer or its
-                             error
-``reduction and security     1,500 writes with random strobes to every kind of  Byte strobes
-register files with byte     writable window register, read back and seen at
-strobes``                    the outputs. Context clears and key loads
-                             happen as the register map gives, and only with
-                             byte 0 strobed
-Window IRQ_STATUS and        Clears of the reduction and security windows act   Byte strobes
-counter clears               only with byte 0 strobed
-``unmapped addresses and     Unused offsets and blocks end with PSLVERR, and    Register map
-read-only registers``        writes to ID and STATUS are ignored
-``APB reset alone``          A write in the first cycle after an APB reset      Clocks and
-                             completes OKAY and the port registers keep their   resets
-                             values
-``core reset``               A write and a read during a core reset end with    Clocks and
-                             PSLVERR, and SCRATCH reads 0 afterwards            resets
-``core reset over a read``   A read of SCRATCH, written with a fresh nonzero    Clocks and
-                             value before each point, and a read of ID. At each resets
-                             point ``rst_n`` falls 0.101 ns after the setup
-                             edge plus a multiple of 0.25 ns, up to two
-                             ``pclk`` periods after an undisturbed read ends.
-                             The reset is held four periods of the slower
-                             clock, and the next transfer starts at least two
-                             ``clk`` edges and three ``pclk`` edges after its
-                             release. A transfer still open when ``rst_n``
-                             falls, with PREADY low or high, must end with
-                             PSLVERR, and a read that ends OKAY must return
-                             the value. Fails unless each run has points that
-                             end with PSLVERR, points that end OKAY and points
-                             at which the core had answered (``core_done`` at
-                             the bridge) while PREADY was low
-``APB reset over a write``   A write of a fresh value to SCRATCH and to         Clocks and
-                             VC_WEIGHT of port 1 (0x1404), with all strobes and resets
-                             with random strobes on alternate points. At each
-                             point ``presetn`` falls between two ``clk`` and
-                             one ``pclk`` periods before ``core_req`` rises
-                             and two periods of each clock after (but not
-                             before 0.101 ns after the setup edge), in steps of
-                             0.25 ns from one ``pclk`` period before to one
-                             ``pclk`` period after the core took the request,
-                             and of 0.5 ns beyond. It is held three ``pclk``
-                             periods, and the register is read in the first
-                             cycle after it rises, which must end OKAY. A write
-                             whose access phase the bridge sampled before
-                             ``presetn`` fell must be applied whole and reach
-                             the core once with its address, data and strobes.
-                             A write reset before that must not be applied.
-                             The core must take no other request, and SCRATCH
-                             and every read-write port register must keep
-                             their values, read back at each point, as must
-                             the reduction and security control registers,
-                             read back after each run. Fails unless each run
-                             has points at which ``presetn`` fell between the
-                             rise of ``core_req`` and the next ``clk`` edge
-============================ ================================================== ================
+=========================================================== ================================================== ================
+Case                                                        What it checks                                     Covers
+=========================================================== ================================================== ================
+``reset values``                                            ID, BUILD, SCRATCH and every read-write port       Register map
+                                                            register read their reset values, and the port
+                                                            control outputs match them
+``scratch with byte strobes``                               24 writes of random data with random strobes, the  Byte strobes
+                                                            first with none, change only the strobed bytes
+``port registers``                                          400 random writes of the eight read-write port     Register map,
+                                                            registers, half of them with random strobes and    byte strobes
+                                                            the first of each register with none, read back on
+                                                            their writable bits. A retrain bit written with
+                                                            byte 0 pulses ``retrain`` once, and the control
+                                                            outputs follow every write
+``PORT_CTRL byte strobes``                                  A write without byte 0 changes nothing and starts  Byte strobes
+                                                            no retrain
+``status and sequence``                                     STATUS and SEQ follow 32 random port status words  Register map
+``event counters``                                          Random events on every port for 500 cycles are     Counters
+                                                            counted exactly, and IRQ_STATUS has the bit of
+                                                            every counter that moved
+``interrupts``                                              IRQ_SUMMARY and ``irq`` follow the enabled port    Interrupts
+                                                            status bits and the reduction and security
+                                                            interrupts
+``IRQ_STATUS write 1 to clear``, ``COUNTER_CLEAR``          Clearing every bit, and clearing in the cycle of   Where requests
+                                                            an event, which leaves that event's status bit     meet
+                                                            set. A counter clear in the cycle of an event
+                                                            leaves every counter at zero
+``IRQ_STATUS and COUNTER_CLEAR byte strobes``               Clears act only on strobed bytes, and              Byte strobes
+                                                            COUNTER_CLEAR only with byte 0
+``unit windows``                                            200 random accesses to the window models reach     Address map
+                                                            only the addressed window with their offset,
+                                                            direction and data, and return its answer or its
+                                                            error
+``reduction and security register files with byte strobes`` 1,500 writes with random strobes to every kind of  Byte strobes
+                                                            writable window register, read back and seen at
+                                                            the outputs. Context clears and key loads happen
+                                                            as the register map gives, and only with byte 0
+                                                            strobed
+Window IRQ_STATUS and counter clears                        Clears of the reduction and security windows act   Byte strobes
+                                                            only with byte 0 strobed
+``unmapped addresses and read-only registers``              Unused offsets and blocks end with PSLVERR, and    Register map
+                                                            writes to ID and STATUS are ignored
+``APB reset alone``                                         A write in the first cycle after an APB reset      Clocks and
+                                                            completes OKAY and the port registers keep their   resets
+                                                            values
+``APB reset under a held access``                           A write of PORT_CTRL of port 0 with the retrain    Clocks and
+                                                            bit, whose access phase the master holds up while  resets
+                                                            ``presetn`` is low for 1, 2, 3 and 20 ``pclk``
+                                                            edges, completes OKAY after the release, reaches
+                                                            the core once and pulses ``retrain`` once. Fails
+                                                            if the access was never held under the reset
+``core reset``                                              A write and a read during a core reset end with    Clocks and
+                                                            PSLVERR, and SCRATCH reads 0 afterwards            resets
+``core reset over a read``                                  A read of SCRATCH, written with a fresh nonzero    Clocks and
+                                                            value before each point, and a read of ID. At each resets
+                                                            point ``rst_n`` falls 0.101 ns after the setup
+                                                            edge plus a multiple of 0.25 ns, up to two
+                                                            ``pclk`` periods after an undisturbed read ends.
+                                                            The reset is held four periods of the slower
+                                                            clock, and the next transfer starts at least two
+                                                            ``clk`` edges and three ``pclk`` edges after its
+                                                            release. A transfer still waiting (PREADY low)
+                                                            when ``rst_n`` falls must end with PSLVERR. One
+                                                            whose PREADY is already high must end OKAY, and a
+                                                            read that ends OKAY must return the value. Fails
+                                                            unless each run has points that end with PSLVERR,
+                                                            points that end OKAY and points at which the core
+                                                            had answered (``core_done`` at the bridge) while
+                                                            PREADY was low
+``APB reset over a write``                                  A write of a fresh value to SCRATCH and to         Clocks and
+                                                            VC_WEIGHT of port 1 (0x1404), with all strobes and resets
+                                                            with random strobes on alternate points. At each
+                                                            point ``presetn`` falls between two ``clk`` and
+                                                            one ``pclk`` periods before ``core_req`` rises and
+                                                            two periods of each clock after (but not before
+                                                            0.101 ns after the setup edge), in steps of 0.25
+                                                            ns from one ``pclk`` period before to one ``pclk``
+                                                            period after the core took the request, and of 0.5
+                                                            ns beyond. It is held three ``pclk`` periods, and
+                                                            the register is read in the first cycle after it
+                                                            rises, which must end OKAY. A write that the
+                                                            bridge sent (one ``pclk`` edge after the edge that
+                                                            sampled its access phase) before ``presetn`` fell
+                                                            must be applied whole and reach the core once with
+                                                            its address, data and strobes. A write reset
+                                                            before that must not be applied. The core must
+                                                            take no other request, and SCRATCH and every read-
+                                                            write port register must keep their values, read
+                                                            back at each point, as must the reduction and
+                                                            security control registers, read back after each
+                                                            run. Fails unless each run has points at which
+                                                            ``presetn`` fell between the rise of ``core_req``
+                                                            and the next ``clk`` edge
+=========================================================== ================================================== ================
 
 Both sweeps run at three pairs of ``clk`` and ``pclk`` periods: 2.0 and 3.0 ns (the ratio of
 the other cases), 2.08 and 5.2 ns, and 5.2 and 2.08 ns, where ``pclk`` is the faster clock. Run

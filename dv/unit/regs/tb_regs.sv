@@ -359,6 +359,14 @@ module tb_regs;
   bit                        collide_hit;
   int unsigned               retrain_pulses[NumPorts];
 
+  // Core writes to PORT_CTRL of port 0, and the lengths of the held access case
+  int unsigned               ctrl0_writes;
+  int unsigned               held_lengths[4] = '{1, 2, 3, 20};
+
+  always @(posedge clk) begin
+    if (rst_n && core_req && core_write && core_addr == 16'h1000) ctrl0_writes++;
+  end
+
   always @(negedge clk) begin
     for (int p = 0; p < NumPorts; p++) begin
       logic [NumPortEvents-1:0] bits;
@@ -976,15 +984,15 @@ module tb_regs;
       if (!done) begin
         sweep_fail(code, $sformatf("%s: the transfer did not complete", point));
         failed = 1'b1;
-      end else if (was_done && error) begin
-        sweep_fail(code, $sformatf("%s, after the transfer ended: expected OKAY, seen PSLVERR",
-                                   point));
+      end else if ((was_done || was_ready) && error) begin
+        sweep_fail(code, $sformatf("%s, %s: expected OKAY, seen PSLVERR", point,
+                                   was_done ? string'("after the transfer ended") :
+                                              string'("with PREADY high")));
         failed = 1'b1;
-      end else if (!was_done && !error) begin
+      end else if (!was_done && !was_ready && !error) begin
         sweep_fail(code, $sformatf("%s with PREADY %s: expected PSLVERR, seen OKAY with PRDATA %h",
-                                   point, was_ready ? string'("high") :
-                                   was_answered ? string'("low after the core answered") :
-                                                  string'("low"), rdata));
+                                   point, was_answered ? string'("low after the core answered") :
+                                                         string'("low"), rdata));
         failed = 1'b1;
       end else if (!error && rdata !== value) begin
         sweep_fail(code, $sformatf("%s: expected PRDATA %h with OKAY, seen %h", point, value,
@@ -1231,9 +1239,10 @@ module tb_regs;
       sweep_transfer(1'b0, addr, '0, 4'h0, value, read_error, read_done);
       boundary_watch = 1'b0;
 
-      // Classify the point by the request seen at the register block. The bridge sends the write
-      // at the edge that samples its access phase, two pclk edges after the setup edge.
-      sent     = fall > start + 2 * longint'(pclk_period);
+      // Classify the point by the request seen at the register block. The bridge takes the write
+      // at the edge that samples its access phase, two pclk edges after the setup edge, and sends
+      // it at the next edge.
+      sent     = fall > start + 3 * longint'(pclk_period);
       crossed  = core_requests.size() != 0 && core_requests[0].rise < fall;
       in_cycle = crossed && fall < core_requests[0].sampled;
       code     = in_cycle ? "i" : crossed ? "a" : "b";
@@ -1742,6 +1751,48 @@ module tb_regs;
     scratch_value = wdata;
     expect_reg(AddrScratch, scratch_value, "SCRATCH after an APB reset");
     for (int p = 0; p < NumPorts; p++) check_port_ctrl(p);
+
+    // APB reset under an access that the master holds up through it. The bridge must send the
+    // access once, after it leaves reset, so a write with the retrain bit pulses retrain once.
+    $display("tb_regs: APB reset under a held access");
+    foreach (held_lengths[i]) begin
+      int unsigned writes_before;
+      int unsigned pulses_before;
+      int unsigned held_edges;
+      writes_before = ctrl0_writes;
+      pulses_before = retrain_pulses[0];
+      held_edges    = 0;
+      @(posedge pclk);
+      presetn <= 1'b0;
+      apb_req.psel    <= 1'b1;
+      apb_req.penable <= 1'b0;
+      apb_req.pwrite  <= 1'b1;
+      apb_req.paddr   <= port_addr(0, PortCtrl);
+      apb_req.pwdata  <= 32'h0000_0009;
+      apb_req.pstrb   <= 4'hF;
+      @(posedge pclk);
+      apb_req.penable <= 1'b1;
+      repeat (held_lengths[i]) begin
+        @(posedge pclk);
+        if (apb_req.psel && apb_req.penable && !presetn) held_edges++;
+      end
+      presetn <= 1'b1;
+      do @(posedge pclk); while (!apb_rsp.pready);
+      error = apb_rsp.pslverr;
+      apb_req.psel    <= 1'b0;
+      apb_req.penable <= 1'b0;
+      transfers++;
+      repeat (4) @(posedge clk);
+      if (held_edges == 0) $fatal(1, "tb_regs: the access was never held up under the APB reset");
+      if (error) $fatal(1, "tb_regs: access held through an APB reset answered PSLVERR");
+      if (ctrl0_writes != writes_before + 1 || retrain_pulses[0] != pulses_before + 1) begin
+        $fatal(1, "tb_regs: access held %0d edges through an APB reset reached the core %0d times with %0d retrain pulses",
+               held_edges, ctrl0_writes - writes_before, retrain_pulses[0] - pulses_before);
+      end
+      rw_value[0][0] = (rw_value[0][0] & ~rw_mask[0]) | (32'h0000_0009 & rw_mask[0]);
+      check_port_ctrl(0);
+      $display("tb_regs: access held %0d edges through an APB reset reached the core once", held_edges);
+    end
 
     // Accesses during a core reset fail
     $display("tb_regs: core reset");
