@@ -1093,6 +1093,17 @@ from clock tree synthesis to the end (54.1 minutes, of which detailed routing to
 peak was 13.7 GB, in detailed routing. Its row predates the residue count of every issued
 beat, a one-line change of ``lmg_red_out``.
 
+The layout of ``lmg_crc`` (``make pnr-lmg_crc``) finished and missed hold at BC. It ran with the
+port clock reference (177 ps) on commit ``1b9427f``, on three threads, in 60.0 minutes at a peak
+of 12.7 GB. It has 34,243 cells in 4,674.1 um2 (36.1 % utilization), every one of its 33,306
+nets is routed and the router left no DRC violation. Setup is met at WC (182.3 ps) and BC
+(691.9 ps), and hold at WC (81.2 ps), but hold at BC misses by 12.5 ps (TNS -1,244.0 ps) on the
+output ports ``out_half``, whose flops the clock reaches at 123.8 ps against the reference of
+177 ps. The clock tree of this run reaches its earliest register at 86.7 ps at BC (157.3 ps at
+WC), well below the 177.1 ps measured on commit ``ca4ec69``, so the reference no longer holds
+for it. The earlier attempt was ended by signal 9 at 4.5 GB while the machine was short of
+memory.
+
 The following layouts did not finish:
 
 ================================================= ==================== ==========================================================
@@ -1117,8 +1128,6 @@ Unit (make target)                                Stopped in           Reason
                                                                        keep the machine from running out of memory. The second
                                                                        attempt, with the old reference, stopped at the stock
                                                                        hold buffer limit at -419.6 ps
-``lmg_crc`` (``make pnr-lmg_crc``)                Detailed routing     Ended by signal 9 at 4.5 GB while the machine was short of
-                                                                       memory
 ``lmg_crc`` checker (``make pnr-lmg_crc_check``)  Detailed routing     Ended by signal 9 at 13.6 GB, 60 % through the first
                                                                        iteration of detailed routing (4,058 violations open
                                                                        then), while other jobs held the rest of the 24 GB
