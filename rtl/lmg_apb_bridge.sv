@@ -157,7 +157,7 @@ module lmg_apb_bridge
     apb_rsp         = '0;
     apb_rsp.pready  = (apb_state == ApbDone);
     apb_rsp.prdata  = resp_good ? resp_rdata : '0;
-    apb_rsp.pslverr = !resp_good;
+    apb_rsp.pslverr = (apb_state == ApbDone) && !resp_good;
   end
 
   // Four-phase handshake, core side
