@@ -519,8 +519,8 @@ Unit (``make gatesim-X``)   Cells               Synthesis Clock   Target  Peak  
 restart count of training (``make gatesim-lmg_lsm`` 6 s at 176 MB, ``make
 gatesim-lmg_phy_adapt`` 100 s at 657 MB, both PASS), and ``make gatesim-rtl
 GATESIM_UNITS="lmg_lsm lmg_phy_adapt"`` passed on the same commit. ``lmg_red_ctx`` at 16
-contexts has not been run with the macro models that drive X. ``lmg_apb_bridge`` (523 cells)
-was run on commit ``d4659e1``, whose bridge keeps its handshake in the core reset, on the
+contexts has not been run with the macro models that drive X. ``lmg_apb_bridge`` (533 cells)
+was run on commit ``dd76f8c``, whose bridge keeps its handshake in the core reset, on the
 netlist of its layout run (``make gatesim-lmg_apb_bridge``, PASS), and ``make gatesim-rtl
 GATESIM_UNITS=lmg_apb_bridge`` passed on the same commit. Its run on ``220c49a`` (565 cells)
 also passed.
@@ -683,7 +683,7 @@ tree synthesis without timing repair, and read the earliest arrival with
 
 The values below were measured on commit ``e41a2d1`` (``lmg_replay``), on ``ca4ec69``, which
 holds the same RTL, on ``d552ce6`` (``lmg_red_out``, ``lmg_lsm`` and ``lmg_phy_adapt``,
-after their latest changes) and on ``cfa9806`` (``lmg_apb_bridge``, after its latest change). The earliest arrival is the smaller at BC, and that is the value
+after their latest changes) and on ``dd76f8c`` (``lmg_apb_bridge``, after its latest change). The earliest arrival is the smaller at BC, and that is the value
 set, so that no output path gains at either corner. Units whose RTL changes after their
 measurement are measured again before their layout.
 
@@ -696,7 +696,7 @@ Unit                                Earliest, BC Earliest, WC Value in ``syn/con
 ``lmg_crc`` checker                 213.5        313.3        213
 ``lmg_rx_unpack``                   193.0        295.4        193
 ``lmg_regs``                        146.9        224.9        146
-``lmg_apb_bridge``                  36.0         68.3         36
+``lmg_apb_bridge``                  36.1         68.5         36
 ``lmg_red_lane``                    82.4         136.8        82
 ``lmg_fec`` encoder                 117.8        187.5        117
 ``lmg_red_out``                     179.0        268.0        179
@@ -726,10 +726,10 @@ The constraints have these exceptions, all in designs that have ``pclk`` (the ti
 
 ``syn/timing.tcl`` and ``syn/timing_models.tcl`` write the worst setup slack of each direction
 as ``crossing:`` lines in the report. In the layout of ``lmg_apb_bridge`` on commit
-``d4659e1`` the worst path from ``pclk`` to ``clk_port`` (a held field to its output port,
-which the output delay also loads) has 1,287.1 ps at WC and 1,383.0 ps at BC, and the worst
-path from ``clk`` to ``pclk`` (the held answer into the APB response) 4,798.3 ps at WC and
-4,911.5 ps at BC. In the tile the fields go on through ``lmg_regs`` into ``lmg_red_regs`` and
+``dd76f8c`` the worst path from ``pclk`` to ``clk_port`` (a held field to its output port,
+which the output delay also loads) has 1,293.3 ps at WC and 1,386.5 ps at BC, and the worst
+path from ``clk`` to ``pclk`` (the held answer into the APB response) 4,808.8 ps at WC and
+4,911.1 ps at BC. In the tile the fields go on through ``lmg_regs`` into ``lmg_red_regs`` and
 ``lmg_sec_regs``. ``make synth`` has not been run with these constraints, so the tile figure of
 these paths is not known.
 
@@ -1078,7 +1078,7 @@ Unit (make target)                               Cells  Area (um2) Util. (%) Set
 ``lmg_red_lane`` (``make pnr-lmg_red_lane``)     7,746  951.8      36.1      176.7    53.5    845.7    23.0    7,152       0   Pass
 ``lmg_fec`` encoder (``make pnr-lmg_fec``)       14,261 2,069.7    41.0      920.2    26.0    1,184.7  42.3    14,256      0   Pass
 ``lmg_red_out`` (``make pnr-lmg_red_out``)       28,347 3,463.8    12.6      253.5    5.1     667.2    26.2    26,247      0   Pass
-``lmg_apb_bridge`` (``make pnr-lmg_apb_bridge``) 946    104.0      45.0      1,212.2  68.5    1,354.9  30.8    901         0   Pass
+``lmg_apb_bridge`` (``make pnr-lmg_apb_bridge``) 919    105.3      45.1      1,209.0  66.6    1,339.0  30.5    874         0   Pass
 ================================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
 
 Every signal net with two or more pins is routed in each layout of the table. The
@@ -1086,7 +1086,7 @@ Every signal net with two or more pins is routed in each layout of the table. Th
 on commit ``fa1f470``, which has the four-bit restart count of training, on two threads. They
 took 4.9 minutes at a peak of 1.4 GB and 14.1 minutes at 3.0 GB. The ``lmg_apb_bridge`` row is a
 run with the port clock reference (36 ps) and the bounded crossing paths on commit
-``d4659e1``, on two threads, in 3.6 minutes at 1.3 GB. The other two rows predate the port clock reference. The ``lmg_fec``
+``dd76f8c``, on two threads beside a CI run, in 5.6 minutes at 1.3 GB. The other two rows predate the port clock reference. The ``lmg_fec``
 encoder run took 27.5 minutes at 5.7 GB, on a machine shared with other jobs. The ``lmg_red_out`` run was made in two parts. The first ran from synthesis until
 hold repair stopped in clock tree synthesis (10.4 minutes, 0.8 GB), and the second ran again
 from clock tree synthesis to the end (54.1 minutes, of which detailed routing took 34.4). Its

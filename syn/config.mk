@@ -99,7 +99,7 @@ LMG_PORT_LATENCY_lmg_crc/check = 213
 LMG_PORT_LATENCY_lmg_rx_unpack/base = 193
 # lmg_regs: 146.9 ps at BC (224.9 ps at WC), measured on commit ca4ec69
 LMG_PORT_LATENCY_lmg_regs/base = 146
-# lmg_apb_bridge: 36.0 ps at BC (68.3 ps at WC), measured on commit cfa9806
+# lmg_apb_bridge: 36.1 ps at BC (68.5 ps at WC), measured on commit dd76f8c
 LMG_PORT_LATENCY_lmg_apb_bridge/base = 36
 # lmg_red_lane: 82.4 ps at BC (136.8 ps at WC), measured on commit ca4ec69
 LMG_PORT_LATENCY_lmg_red_lane/base = 82
