@@ -64,7 +64,7 @@ failed`. Every test binary is built with Verilator line and user coverage, and e
 writes its own coverage data, so `make coverage` only merges the data of the whole list and
 checks line and branch coverage of each build and the cover points of the test plan.
 `make formal` runs the SymbiYosys proofs of `dv/formal`, and all five decide. The NAK queue
-proof runs as twelve tasks in parallel. In the last CI run all five passed in 339 s. `make mutants`
+proof runs as twelve tasks in parallel. In the last CI run all five passed in 265 s. `make mutants`
 plants each of the deliberate test bugs of `dv/mutants/mutants.tsv` in its own copy of the RTL
 and checks that its unit test catches it. `make model` runs the protocol models with rumur,
 `make synth` synthesizes the tile on ASAP7 bottom-up (each large unit on its own, then the logic
@@ -94,29 +94,29 @@ at once into one folder. ccache (in `build/ccache`) shares compiled objects betw
 mutant copies. Yosys checks the reduction lane and the AES pipeline once on their own,
 including that no input reaches an output without passing a register, and reads them as black boxes in the whole build, which hides no loop.
 
-The last `.ci/run`, on an eight-core machine, took 34.9 minutes (2,077 seconds in `make ci`)
-and 178 minutes of processor time, measured by `make ci`, which prints both for every stage. It
+The last `.ci/run`, on an eight-core machine, took 32.8 minutes (1,950 seconds in `make ci`)
+and 230 minutes of processor time, measured by `make ci`, which prints both for every stage. It
 ran beside a unit layout and a few small unit builds, so its stage times are somewhat longer
 than on an idle machine. Stages overlap, so their times add up to more than the whole run.
 Every test and check passed (194 tests, no known failure, 52 mutant rows with no survivor), and
-the memory of all CI processes peaked at 13.6 GB.
+the memory of all CI processes peaked at 14.4 GB.
 
 | Stage | Runs beside | Time (s) | Processor time (s) |
 | --- | --- | --- | --- |
-| Security build testbench (`build-sec`) | every stage but coverage | 965 | 1,570 |
-| Lint of three builds (`lint`) | builds | 346 | 188 |
-| Proofs (`formal`) | builds | 339 | 224 |
-| Elaboration of the default and link builds (`elab`) | builds | 397 | 281 |
-| Unit testbenches (`build-units`) | security build, lint, formal, elab | 332 | 671 |
-| Default and link testbenches (`build-top`) | security build and its elaboration | 821 | 1,636 |
-| Unit, link and default tests (`test-main`) | mutants, security build tests | 918 | 1,881 |
-| Mutants (`mutants`) | every test | 673 | 1,793 |
-| Security build tests (`test-sec`) | `test-main`, mutants | 984 | 2,152 |
-| Security build elaboration (`elab-sec`) | every build | 509 | 308 |
-| Coverage (`coverage`) | nothing | 6 | 4 |
+| Security build testbench (`build-sec`) | every stage but coverage | 809 | 1,971 |
+| Lint of three builds (`lint`) | builds | 260 | 243 |
+| Proofs (`formal`) | builds | 265 | 295 |
+| Elaboration of the default and link builds (`elab`) | builds | 372 | 437 |
+| Unit testbenches (`build-units`) | security build, lint, formal, elab | 259 | 909 |
+| Default and link testbenches (`build-top`) | security build and its elaboration | 699 | 1,961 |
+| Unit, link and default tests (`test-main`) | mutants, security build tests | 985 | 2,539 |
+| Mutants (`mutants`) | every test | 702 | 2,283 |
+| Security build tests (`test-sec`) | `test-main`, mutants | 1,022 | 2,788 |
+| Security build elaboration (`elab-sec`) | every build | 412 | 391 |
+| Coverage (`coverage`) | nothing | 7 | 6 |
 
 The run has not been timed on a two-core machine. Its processor time divided by two is about
-90 minutes, within the 120-minute limit.
+115 minutes, close to the 120-minute limit.
 
 ## Measured results
 
