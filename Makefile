@@ -317,17 +317,24 @@ $(foreach d,$(SYN_BOTTOM_UP),$(eval $(call models_rule,$(d))))
 
 # Layout per unit, then routing, router DRC, setup and hold at both corners. A unit written
 # module/variant is laid out with the parameters and flow variant of the leaf of that name.
-pnr: $(foreach u,$(PNR_UNITS),pnr-$(call leaf_name,$(u)))
+# make pnr lays out every unit, PNR_JOBS at once, and then checks the report of each, so it
+# fails when any layout fails or left no complete report.
+PNR_JOBS ?= 1
+pnr:
+	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(foreach u,$(PNR_UNITS),pnr-$(call leaf_name,$(u)))
+	@failed=0; $(foreach u,$(PNR_UNITS),if python3 syn/check_timing.py $(call leaf_module,$(u)) \
+	  $(call pnr_report,$(u)) > /dev/null; then echo "pnr: $(u) PASS"; \
+	  else echo "pnr: $(u) FAILED"; failed=1; fi;) exit $$failed
 pnr_run = $(ORFS) DESIGN_NAME=$(call leaf_module,$(1)) FLOW_VARIANT=$(call leaf_variant,$(1)) \
             VERILOG_TOP_PARAMS='$(SYN_PARAMS_$(1))'
+pnr_report = $(BUILD)/syn/reports/asap7/$(call leaf_module,$(1))/$(call leaf_variant,$(1))/final_timing.rpt
 # Remove the database of synthesis, so that the layout reads the constraints with the port
-# reference of this unit
+# reference of this unit, and the report of an earlier layout
 define pnr_steps
-	rm -f $(SYN_RESULTS)/$(call leaf_module,$(1))/$(call leaf_variant,$(1))/1_synth.*
+	rm -f $(SYN_RESULTS)/$(call leaf_module,$(1))/$(call leaf_variant,$(1))/1_synth.* $(call pnr_report,$(1))
 	$(call pnr_run,$(1)) LMG_LAYOUT=1 finish
 	$(call pnr_run,$(1)) LMG_LAYOUT=1 LMG_STAGE=final RUN_SCRIPT=$(CURDIR)/syn/timing.tcl run
-	python3 syn/check_timing.py $(call leaf_module,$(1)) \
-	  $(BUILD)/syn/reports/asap7/$(call leaf_module,$(1))/$(call leaf_variant,$(1))/final_timing.rpt
+	python3 syn/check_timing.py $(call leaf_module,$(1)) $(call pnr_report,$(1))
 endef
 define pnr_rule
 pnr-$(call leaf_name,$(1)):
