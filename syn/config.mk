@@ -89,12 +89,12 @@ endif
 
 # lmg_replay: 276.1 ps at BC (403.4 ps at WC), at a RAM macro, measured on commit e41a2d1
 LMG_PORT_LATENCY_lmg_replay/base = 276
-# lmg_fec decoder: 238.7 ps at BC (356.9 ps at WC), measured on commit ca4ec69
-LMG_PORT_LATENCY_lmg_fec/decode = 238
+# lmg_fec decoder: 105.8 ps at BC (191.9 ps at WC), measured on commit ac5ba83
+LMG_PORT_LATENCY_lmg_fec/decode = 105
 # lmg_crc: 86.3 ps at BC (156.9 ps at WC), measured on commit b7ddd24
 LMG_PORT_LATENCY_lmg_crc/base = 86
-# lmg_crc checker: 213.5 ps at BC (313.3 ps at WC), measured on commit ca4ec69
-LMG_PORT_LATENCY_lmg_crc/check = 213
+# lmg_crc checker: 90.0 ps at BC (162.5 ps at WC), measured on commit ac5ba83
+LMG_PORT_LATENCY_lmg_crc/check = 89
 # lmg_rx_unpack: 193.0 ps at BC (295.4 ps at WC), measured on commit ca4ec69
 LMG_PORT_LATENCY_lmg_rx_unpack/base = 193
 # lmg_regs: 75.2 ps at BC (134.7 ps at WC), measured on commit b7ddd24
@@ -103,8 +103,8 @@ LMG_PORT_LATENCY_lmg_regs/base = 75
 LMG_PORT_LATENCY_lmg_apb_bridge/base = 35
 # lmg_red_lane: 82.4 ps at BC (136.8 ps at WC), measured on commit ca4ec69
 LMG_PORT_LATENCY_lmg_red_lane/base = 82
-# lmg_fec encoder: 117.8 ps at BC (187.5 ps at WC), measured on commit ca4ec69
-LMG_PORT_LATENCY_lmg_fec/base = 117
+# lmg_fec encoder: 66.5 ps at BC (120.6 ps at WC), measured on commit ac5ba83
+LMG_PORT_LATENCY_lmg_fec/base = 66
 # lmg_red_out: 179.0 ps at BC (268.0 ps at WC), measured on commit d552ce6
 LMG_PORT_LATENCY_lmg_red_out/base = 179
 # lmg_lsm: 58.3 ps at BC (109.3 ps at WC), measured on commit d552ce6
