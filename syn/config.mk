@@ -87,8 +87,8 @@ endif
 # register or macro clock pin of the unit after clock tree synthesis, from the run named beside
 # it. A measurement run gives LMG_PORT_LATENCY=0 on the command line.
 
-# lmg_replay: 276.1 ps at BC (403.4 ps at WC), at a RAM macro, measured on commit e41a2d1
-LMG_PORT_LATENCY_lmg_replay/base = 276
+# lmg_replay: 80.4 ps at BC (148.2 ps at WC), at a RAM macro, measured on commit ac5ba83
+LMG_PORT_LATENCY_lmg_replay/base = 80
 # lmg_fec decoder: 105.8 ps at BC (191.9 ps at WC), measured on commit ac5ba83
 LMG_PORT_LATENCY_lmg_fec/decode = 105
 # lmg_crc: 86.3 ps at BC (156.9 ps at WC), measured on commit b7ddd24
@@ -105,8 +105,8 @@ LMG_PORT_LATENCY_lmg_apb_bridge/base = 35
 LMG_PORT_LATENCY_lmg_red_lane/base = 82
 # lmg_fec encoder: 66.5 ps at BC (120.6 ps at WC), measured on commit ac5ba83
 LMG_PORT_LATENCY_lmg_fec/base = 66
-# lmg_red_out: 179.0 ps at BC (268.0 ps at WC), measured on commit d552ce6
-LMG_PORT_LATENCY_lmg_red_out/base = 179
+# lmg_red_out: 88.5 ps at BC (160.2 ps at WC), measured on commit ac5ba83
+LMG_PORT_LATENCY_lmg_red_out/base = 88
 # lmg_lsm: 58.3 ps at BC (109.3 ps at WC), measured on commit d552ce6
 LMG_PORT_LATENCY_lmg_lsm/base = 58
 # lmg_phy_adapt: 292.0 ps at BC (436.8 ps at WC), measured on commit d552ce6
