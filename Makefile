@@ -160,7 +160,12 @@ SYN_UNITS ?= lmg_crc lmg_fec lmg_tx_pack lmg_replay lmg_rx_order lmg_red_alu lmg
 SYN_PARTS ?= lmg_red_lane lmg_sec_aes_pipe lmg_sec_ghash
 # Units laid out by make pnr, a unit with other than default parameters written as a leaf above
 PNR_UNITS ?= lmg_lsm lmg_phy_adapt lmg_crc lmg_crc/check lmg_fec lmg_fec/decode lmg_replay \
-             lmg_red_out lmg_red_lane lmg_rx_unpack lmg_regs lmg_apb_bridge
+             lmg_tx_credit lmg_tx_result lmg_tx_arbiter lmg_rx_reorder lmg_rx_unpack \
+             lmg_rx_deliver lmg_red_out lmg_red_lane $(PNR_RED_CTX_PARTS) lmg_regs \
+             lmg_apb_bridge lmg_sec_regs lmg_sec_aes_round lmg_sec_ghash_mul
+# Parts of lmg_red_ctx, each alone, at 16 contexts where the part takes the configuration
+PNR_RED_CTX_PARTS = lmg_red_ctx_checksum lmg_red_ctx_assemble lmg_red_regs/small \
+                    lmg_red_ctx_table/small lmg_red_stage_ram/small
 ORFS       = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/syn
 
@@ -193,6 +198,10 @@ SYN_PARAMS_lmg_fec        := Decode 0
 SYN_PARAMS_lmg_fec/decode := Decode 1
 # Context unit at 16 contexts, for gate-level simulation only
 SYN_PARAMS_lmg_red_ctx/small := Cfg lmg_pkg::LmgCfgSmall
+# Its parts at 16 contexts, for layout
+SYN_PARAMS_lmg_red_regs/small      := Cfg lmg_pkg::LmgCfgSmall
+SYN_PARAMS_lmg_red_ctx_table/small := Cfg lmg_pkg::LmgCfgSmall
+SYN_PARAMS_lmg_red_stage_ram/small := Cfg lmg_pkg::LmgCfgSmall
 # Leaf runs at once, each with NUM_CORES threads
 SYN_LEAF_JOBS ?= 2
 
@@ -344,10 +353,10 @@ $(foreach u,$(PNR_UNITS),$(if $(findstring /,$(u)),$(eval $(call pnr_rule,$(u)))
 pnr-%:
 	$(call pnr_steps,$*)
 
-# Gate-level simulation in Icarus of each unit that make pnr lays out, and of the context unit,
-# which is too large to lay out even at 16 contexts, from its synthesized netlist, with the cell
-# models of the platform and the macro models of syn/models
-GATESIM_UNITS   ?= $(PNR_UNITS) lmg_red_ctx/small
+# Gate-level simulation in Icarus of the units with a testbench in dv/gate, from their
+# synthesized netlists, with the cell models of the platform and the macro models of syn/models
+GATESIM_UNITS   ?= lmg_lsm lmg_phy_adapt lmg_crc lmg_crc/check lmg_fec lmg_fec/decode lmg_replay \
+                   lmg_red_out lmg_red_lane lmg_rx_unpack lmg_regs lmg_apb_bridge lmg_red_ctx/small
 GATESIM_TIMEOUT ?= 120
 ASAP7_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_, \
                       AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v \

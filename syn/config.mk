@@ -65,6 +65,28 @@ export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
 export LMG_HOLD_BUFFER_PERCENT = 50
 endif
 
+# About 5,300 pins, nearly as many as lmg_red_out, so the same die
+ifeq ($(DESIGN_NAME),lmg_rx_deliver)
+export CORE_UTILIZATION =
+export DIE_AREA  = 0 0 170 170
+export CORE_AREA = 2 2 168 168
+# Its output data registers take the beat data of the receive buffers straight from the ports
+export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
+export LMG_HOLD_BUFFER_PERCENT = 50
+endif
+
+# About 6,240 pins need a die edge of at least 600 um at two tracks per pin
+ifeq ($(DESIGN_NAME),lmg_tx_arbiter)
+export CORE_UTILIZATION =
+export DIE_AREA  = 0 0 195 195
+export CORE_AREA = 2 2 193 193
+# Its 1,033 beat registers take the source heads from the input ports. Half its cell count in
+# buffers is fewer than the 5,636 that lmg_red_out needed on a smaller die, so allow as many
+# buffers as cells.
+export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
+export LMG_HOLD_BUFFER_PERCENT = 100
+endif
+
 # Hold repair of the input-fed receive and transmit lane registers needs more than the stock
 # 20 % of buffers
 ifeq ($(DESIGN_NAME),lmg_phy_adapt)
@@ -83,6 +105,22 @@ export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
 export LMG_HOLD_BUFFER_PERCENT = 100
 endif
 
+# Sixteen RAM macros, as in lmg_replay: room between them for the power grid rails, and hold
+# buffers for the write data pins, which take the arriving flit body through one select
+ifeq ($(DESIGN_NAME),lmg_rx_reorder)
+export MACRO_PLACE_HALO = 10 10
+export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
+export LMG_HOLD_BUFFER_PERCENT = 100
+endif
+
+# The staging RAM has ten of the replay RAM macros, and their write data pins take the input row
+# directly, so it gets the halo and the hold buffer limit of lmg_replay
+ifeq ($(DESIGN_NAME),lmg_red_stage_ram)
+export MACRO_PLACE_HALO = 10 10
+export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
+export LMG_HOLD_BUFFER_PERCENT = 100
+endif
+
 # Clock arrival in ps that the core ports of a layout refer to: the earliest clock arrival at a
 # register or macro clock pin of the unit after clock tree synthesis, from the run named beside
 # it. A measurement run gives LMG_PORT_LATENCY=0 on the command line.
@@ -95,8 +133,8 @@ LMG_PORT_LATENCY_lmg_fec/decode = 105
 LMG_PORT_LATENCY_lmg_crc/base = 86
 # lmg_crc checker: 90.0 ps at BC (162.5 ps at WC), measured on commit ac5ba83
 LMG_PORT_LATENCY_lmg_crc/check = 89
-# lmg_rx_unpack: 193.0 ps at BC (295.4 ps at WC), measured on commit ca4ec69
-LMG_PORT_LATENCY_lmg_rx_unpack/base = 193
+# lmg_rx_unpack: 89.3 ps at BC (161.5 ps at WC), measured on commit 23b69b6
+LMG_PORT_LATENCY_lmg_rx_unpack/base = 89
 # lmg_regs: 75.2 ps at BC (134.7 ps at WC), measured on commit b7ddd24
 LMG_PORT_LATENCY_lmg_regs/base = 75
 # lmg_apb_bridge: 35.1 ps at BC (66.7 ps at WC), measured on commit 1b1a668
@@ -111,6 +149,33 @@ LMG_PORT_LATENCY_lmg_red_out/base = 88
 LMG_PORT_LATENCY_lmg_lsm/base = 58
 # lmg_phy_adapt: 292.0 ps at BC (436.8 ps at WC), measured on commit d552ce6
 LMG_PORT_LATENCY_lmg_phy_adapt/base = 292
+# lmg_tx_credit: 39.5 ps at BC (75.0 ps at WC), measured on commit 4a36d11
+LMG_PORT_LATENCY_lmg_tx_credit/base = 39
+# lmg_tx_result: 66.9 ps at BC (121.4 ps at WC), measured on commit 4a36d11
+LMG_PORT_LATENCY_lmg_tx_result/base = 66
+# lmg_tx_arbiter: 88.9 ps at BC (161.2 ps at WC), measured on commit 4a36d11
+LMG_PORT_LATENCY_lmg_tx_arbiter/base = 88
+# lmg_rx_reorder: 131.0 ps at BC (243.0 ps at WC), at a RAM macro, measured on commit 23b69b6
+LMG_PORT_LATENCY_lmg_rx_reorder/base = 131
+# lmg_rx_deliver: 87.9 ps at BC (159.4 ps at WC), measured on commit ec23b78
+LMG_PORT_LATENCY_lmg_rx_deliver/base = 87
+# lmg_red_ctx_checksum: 33.9 ps at BC (63.6 ps at WC), measured on commit 217bb8b
+LMG_PORT_LATENCY_lmg_red_ctx_checksum/base = 33
+# lmg_red_ctx_assemble: 73.5 ps at BC (132.0 ps at WC), measured on commit 217bb8b
+LMG_PORT_LATENCY_lmg_red_ctx_assemble/base = 73
+# lmg_red_regs at 16 contexts: 68.3 ps at BC (124.1 ps at WC), measured on commit 217bb8b
+LMG_PORT_LATENCY_lmg_red_regs/small = 68
+# lmg_red_ctx_table at 16 contexts: 74.8 ps at BC (134.2 ps at WC), measured on commit 217bb8b
+LMG_PORT_LATENCY_lmg_red_ctx_table/small = 74
+# lmg_red_stage_ram at 16 contexts: 118.8 ps at BC (218.8 ps at WC), at a RAM macro, measured
+# on commit 217bb8b
+LMG_PORT_LATENCY_lmg_red_stage_ram/small = 118
+# lmg_sec_regs: 53.1 ps at BC (96.1 ps at WC), measured on commit 4bef01e
+LMG_PORT_LATENCY_lmg_sec_regs/base = 53
+# lmg_sec_aes_round is combinational and has no clock tree, so its ports take no latency
+LMG_PORT_LATENCY_lmg_sec_aes_round/base = 0
+# lmg_sec_ghash_mul: 58.2 ps at BC (103.6 ps at WC), measured on commit 4bef01e
+LMG_PORT_LATENCY_lmg_sec_ghash_mul/base = 58
 
 ifeq ($(LMG_LAYOUT),1)
 LMG_UNIT := $(DESIGN_NAME)/$(or $(FLOW_VARIANT),base)
