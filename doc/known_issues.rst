@@ -31,30 +31,33 @@ Missed targets and failing tests
   32 lanes into the first stage of the integer lane. That is the figure of the second attempt,
   in which the lane forms the high half of its sum for both carries. The first measured
   -103.4 ps. In the tile that input comes from a register and carries no input delay.
-* The layouts of ``lmg_phy_adapt``, ``lmg_replay`` and the ``lmg_fec`` decoder missed hold
-  after clock tree synthesis on registers and RAM pins that take an input port through little
-  or no logic, while the core ports referred to the ideal clock. The core ports now refer to
-  ``clk_port``, whose latency is the unit's earliest clock arrival (see the synthesis document,
-  section Constraints), and the first layouts with that reference go much further.
+* ``make pnr`` fails. Of its 25 units, 9 have a passing layout on their current RTL and
+  settings (see the synthesis document, section Layout results), and the others missed or have
+  not been laid out on the current port clock reference.
 
-  * ``lmg_replay``, third attempt (``make pnr-lmg_replay``, port latency 276 ps): 2,160 end
-    points missed hold after clock tree synthesis, the worst by 216.3 ps at the write data pins
-    of the RAM macro whose clock arrives last (the clock reaches the eight macros between 276.1
-    and 428.3 ps at BC). Hold repair met hold with 6,666 buffers, within the 100 % limit of
-    ``syn/hold_buffers.tcl``, and global routing met setup (worst slack 129.3 ps) and hold.
-    Detailed routing was stopped at 18.9 GB in its first iteration, so that the machine did not
-    run out of memory. It needs a run with the machine to itself.
-  * ``lmg_fec`` decoder, second attempt (port latency 238 ps): 12 end points missed hold after
-    clock tree synthesis and 4 buffers met it. Global routing met setup (worst slack 286.2 ps)
-    and hold. Detailed routing on two threads had 11,937 violations open after its first
-    iteration, at 15.1 GB, and had not finished when work stopped.
-  * ``lmg_phy_adapt``, second attempt with the old reference (hold limit 50 %): hold was met
-    with 32,777 buffers, and detailed placement then left 9 of them unplaced at 35 %
-    utilization (DPL-0036). It has not been laid out with the new reference.
+  * ``lmg_phy_adapt`` misses hold at BC by 55.4 ps (TNS -78,558.6 ps) after routing, in a
+    layout of commit ``4bef01e`` that met setup at both corners, hold at WC (38.5 ps), routed
+    every net and left no DRC violation. Hold was met at both corners after clock tree synthesis
+    and after global routing in a later run with placement parasitics, so the miss comes with
+    the routed parasitics. Its cause has not been found. That run was ended by signal 9 in
+    detailed routing at 24.3 GB, so the unit cannot be routed on this machine while anything else
+    runs. The hold repair is sized by WC, where its clock reaches the input-fed lane registers
+    146 ps later than at BC while the port reference is the BC value (see the synthesis document,
+    section Constraints).
+  * The port clock references of ``lmg_replay``, the ``lmg_fec`` encoder and decoder, the
+    ``lmg_crc`` checker, ``lmg_rx_unpack`` and ``lmg_red_out`` were measured again and are about
+    a third to a half of the values that their earlier layouts used. Those units have not been
+    laid out on the new values, except as the synthesis document says. The earlier attempts of
+    ``lmg_replay`` (18.9 GB) and the ``lmg_fec`` decoder (15.1 GB) were stopped in detailed
+    routing for memory.
+  * The new parts of ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_red_ctx`` and ``lmg_sec`` in
+    ``PNR_UNITS`` other than ``lmg_tx_credit``, ``lmg_red_ctx_checksum``, ``lmg_sec_regs`` and
+    ``lmg_sec_aes_round`` have their port reference measured and floorplan settings chosen, but
+    no layout. The settings of the dies and hold buffer limits of ``lmg_tx_arbiter``,
+    ``lmg_rx_deliver``, ``lmg_rx_reorder`` and ``lmg_red_stage_ram`` have not been tried.
 
-  ``syn/hold_buffers.tcl`` stays, because ``lmg_replay`` needs more hold buffers than the stock
-  limit of 20 % of its instances allows, for the skew of the clock between its RAM macros.
-
+  ``syn/hold_buffers.tcl`` stays, because ``lmg_red_out`` reached the stock limit of 20 % of
+  its instances in hold repair.
 
 Features not built yet
 ----------------------
@@ -110,21 +113,17 @@ Features not built yet
   ``stage_valid`` and ``link`` into the receive pipelines. The flat run of the unit (``make
   synth-lmg_sec``) has still not finished, and the flat join (``make
   synth-bottom-up-lmg_sec``) has not been run.
-* ``make pnr`` lays out single units only (see the synthesis document, section Layout
-  results). ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_sec`` and ``lmg_red_ctx`` at 256
-  contexts are too large to lay out on this machine, and so is ``lmg_red_ctx`` at 16 contexts
-  (245,256 cells after synthesis), whose netlist is simulated by ``make gatesim`` but not laid
-  out. ``lmg_red_regs``, the register window of the reduction engine, is part of ``lmg_red_ctx``
-  and is not laid out alone. Of the units of ``PNR_UNITS``, ``lmg_lsm``, ``lmg_red_lane``, the
-  ``lmg_fec`` encoder, ``lmg_red_out``, ``lmg_crc``, ``lmg_regs`` and ``lmg_apb_bridge`` are routed and meet
-  setup and hold at both corners. ``lmg_phy_adapt``, ``lmg_replay`` and the ``lmg_fec``
-  decoder miss hold (the entry above). The layout of the ``lmg_crc`` checker
-  was ended by signal 9 in detailed routing at 13.6 GB, while other jobs shared the 24 GB
-  machine.
-  ``lmg_rx_unpack`` has not been laid out.
-  ``lmg_red_out`` needs a 170 um die for its 5,452 pins and 5,636 hold buffers, about a fifth
-  of its cells, because it is laid out alone (see the synthesis document, section Layout
-  results).
+* ``make pnr`` does not cover every unit. ``lmg_tx_ingress`` (173,899 cells after synthesis),
+  ``lmg_tx_gearbox`` (84,224 cells), ``lmg_rx_buffer`` (208,247 cells and 18 macros, 204,426
+  cells at 256 granules), ``lmg_red_gate`` (47,380 cells at 16 contexts) and the logic of the large units outside their
+  laid-out parts are not laid out (see the synthesis document, section Layout results), because
+  the flow needs more memory than this machine has for designs of that size. ``lmg_tx_queue``
+  cannot be synthesized alone with the type of its entries, because the front end does not pass
+  a type parameter from the command line. ``lmg_red_ctx`` is laid out in parts at 16 contexts
+  only, and ``lmg_red_alu`` only as one lane.
+* ``lmg_tx_gearbox`` synthesized alone misses setup at WC by 14.9 ps on the path from the input
+  ``ack_point`` to the output ``absorb``, which carries both port delays. In the tile that path
+  runs from the replay unit into the arbiter.
 * No top-level test has run on a synthesized netlist. Gate-level simulation (``make
   gatesim``) runs a unit testbench on the netlist of every unit of ``GATESIM_UNITS`` instead. The
   tile's netlist will hold at least 5.3 million cells, and at the rate measured on

@@ -619,32 +619,52 @@ tree synthesis without timing repair, and read the earliest arrival with
      FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1" \
      LMG_LAYOUT=1 LMG_PORT_LATENCY=0 SKIP_CTS_REPAIR_TIMING=1 cts
 
-The values below were measured on commit ``e41a2d1`` (``lmg_replay``), on ``ca4ec69``, which
-holds the same RTL, on ``d552ce6`` (``lmg_red_out``, ``lmg_lsm`` and ``lmg_phy_adapt``,
-after their latest changes), on ``b7ddd24`` (``lmg_crc`` and ``lmg_regs``) and on
-``1b1a668`` (``lmg_apb_bridge``, after its latest change). The earliest arrival is the smaller
-at BC, and that is the value set, so that no output path gains at either corner. Units whose
-RTL changes after their measurement are measured again before their layout. The values of
-``lmg_crc`` and ``lmg_regs`` measured on ``b7ddd24`` are about half of those measured on
-``ca4ec69`` with the same RTL (177.1 ps and 146.9 ps at BC), so the other values of
-``ca4ec69`` are measured again before their next layout too.
+The commit of each measurement is given beside its value in ``syn/config.mk``. The earliest
+arrival is the smaller at BC, and its whole picoseconds are the value set, so that no output
+path gains at either corner. A unit whose RTL or floorplan changes after its measurement is
+measured again before its next layout. The values of ``lmg_lsm``, ``lmg_crc``, ``lmg_regs``,
+``lmg_apb_bridge`` and ``lmg_red_lane`` are those of their passing layouts. Every other value was
+measured on the RTL of commit ``4bef01e``, which the later layout commits share. The earlier
+values of ``lmg_replay``, the ``lmg_fec`` encoder and decoder, the ``lmg_crc`` checker,
+``lmg_rx_unpack`` and ``lmg_red_out`` were about two to three times these and are no longer
+used.
 
 =================================== ============ ============ ================================
 Unit                                Earliest, BC Earliest, WC Value in ``syn/config.mk`` (ps)
 =================================== ============ ============ ================================
-``lmg_replay``                      276.1        403.4        276
-``lmg_fec`` decoder                 238.7        356.9        238
+``lmg_lsm``                         58.3         109.3        58
+``lmg_phy_adapt``                   290.4        436.1        290
 ``lmg_crc``                         86.3         156.9        86
-``lmg_crc`` checker                 213.5        313.3        213
-``lmg_rx_unpack``                   193.0        295.4        193
+``lmg_crc`` checker                 90.0         162.5        89
+``lmg_fec`` encoder                 66.5         120.6        66
+``lmg_fec`` decoder                 105.8        191.9        105
+``lmg_replay`` (at a RAM macro)     80.4         148.2        80
+``lmg_tx_credit``                   39.5         75.0         39
+``lmg_tx_result``                   66.9         121.4        66
+``lmg_tx_arbiter``                  88.9         161.2        88
+``lmg_rx_reorder`` (at a RAM macro) 131.0        243.0        131
+``lmg_rx_unpack``                   89.3         161.5        89
+``lmg_rx_deliver``                  87.9         159.4        87
+``lmg_red_out``                     88.5         160.2        88
+``lmg_red_lane``                    82.4         136.8        82
+``lmg_red_ctx_checksum``            33.9         63.6         33
+``lmg_red_ctx_assemble``            73.5         132.0        73
+``lmg_red_regs``, 16 contexts       68.3         124.1        68
+``lmg_red_ctx_table``, 16 contexts  74.8         134.2        74
+``lmg_red_stage_ram``, 16 contexts  118.8        218.8        118
 ``lmg_regs``                        75.2         134.7        75
 ``lmg_apb_bridge``                  35.1         66.7         35
-``lmg_red_lane``                    82.4         136.8        82
-``lmg_fec`` encoder                 117.8        187.5        117
-``lmg_red_out``                     179.0        268.0        179
-``lmg_lsm``                         58.3         109.3        58
-``lmg_phy_adapt``                   292.0        436.8        292
+``lmg_sec_regs``                    53.1         96.1         53
+``lmg_sec_ghash_mul``               58.2         103.6        58
 =================================== ============ ============ ================================
+
+``lmg_sec_aes_round`` has no register, so it has no clock tree and its value is 0. Its paths
+run from input to output and carry both port delays.
+
+Note that one value serves both corners, while the clock of ``lmg_phy_adapt`` reaches its
+registers 146 ps later at WC than at BC. At WC its input-fed registers therefore see their
+input data up to 146 ps earlier, relative to their clock, than a register of the tile on the
+same tree would, and hold repair buffers them for that.
 
 ``make synth`` and the leaf timing models leave the latency at 0, because there the tile is
 timed as a whole. ``make pnr`` removes the synthesis database of a unit (``1_synth.*``) before
@@ -964,169 +984,155 @@ form at elaboration, which gives the 979.5 ps above.
 Layout results
 ~~~~~~~~~~~~~~
 
-``make pnr`` lays out the units of ``PNR_UNITS`` one at a time, each flat and with the
-parameters it has in the tile, with ``lmg_red_out`` at 256 contexts.
+``make pnr`` lays out every unit of ``PNR_UNITS`` flat and alone, ``PNR_JOBS`` (1) at a time,
+with ``make -k``, so that a failing layout does not stop the others. It then checks the report
+of every unit with ``syn/check_timing.py`` and prints one ``pnr: UNIT PASS`` or ``pnr: UNIT
+FAILED`` line each. The target fails when any unit failed or left no complete report, and each
+layout removes its old report before it starts. ``make pnr-UNIT`` lays out one unit (a leaf
+``module/variant`` is named ``module_variant``, for example ``make pnr-lmg_crc_check``).
 
-======================================= ====================================================
-Unit                                    Target
-======================================= ====================================================
-``lmg_lsm``                             ``make pnr-lmg_lsm``
-``lmg_phy_adapt``                       ``make pnr-lmg_phy_adapt``
-``lmg_crc`` generator and checker       ``make pnr-lmg_crc`` and ``make pnr-lmg_crc_check``
-``lmg_fec`` encoder and decoder         ``make pnr-lmg_fec`` and ``make pnr-lmg_fec_decode``
-``lmg_replay``                          ``make pnr-lmg_replay``
-``lmg_red_out``                         ``make pnr-lmg_red_out``
-``lmg_red_lane``                        ``make pnr-lmg_red_lane``
-``lmg_rx_unpack``                       ``make pnr-lmg_rx_unpack``
-``lmg_regs`` (register block)           ``make pnr-lmg_regs``
-``lmg_apb_bridge`` (register block)     ``make pnr-lmg_apb_bridge``
-======================================= ====================================================
+Units of up to about 40,000 cells after synthesis are laid out whole with the parameters they
+have in the tile. The four units that are larger are laid out part by part, each part alone,
+and the context unit at 16 contexts (``LmgCfgSmall``), as the table shows. Parts that are still
+far too large for the flow on this machine are not in ``PNR_UNITS`` and are listed further down.
 
-The ``lmg_crc`` checker and the ``lmg_fec`` decoder are the leaves ``lmg_crc/check`` and
-``lmg_fec/decode`` of ``PNR_UNITS``. Their targets run the flow with the leaf's variant and top
-parameters, as ``make synth`` does (``FLOW_VARIANT=check VERILOG_TOP_PARAMS="Check 1"`` and
-``FLOW_VARIANT=decode VERILOG_TOP_PARAMS="Decode 1"``). The register block of the tile is
-``lmg_apb_bridge`` and ``lmg_regs``. Each is laid out as a unit of its own, the bridge with
-both clocks. The flow places the core at 35 % utilization. The runs below used four threads
-(``NUM_CORES=4``), except ``lmg_red_out`` and the runs on commit ``f4abf62`` and later,
-which used three.
+======================= ===========================================================================
+Unit                    Laid out by ``make pnr`` as
+======================= ===========================================================================
+``lmg_phy_adapt``       Whole
+``lmg_lsm``             Whole
+``lmg_crc``             Generator and checker (``lmg_crc``, ``lmg_crc/check``)
+``lmg_fec``             Encoder and decoder (``lmg_fec``, ``lmg_fec/decode``)
+``lmg_replay``          Whole, with its 8 RAM macros
+``lmg_tx_pack``         ``lmg_tx_credit``, ``lmg_tx_result``, ``lmg_tx_arbiter``
+``lmg_rx_order``        ``lmg_rx_reorder`` (16 RAM macros), ``lmg_rx_unpack``, ``lmg_rx_deliver``
+``lmg_red_ctx``         At 16 contexts: ``lmg_red_ctx_checksum``, ``lmg_red_ctx_assemble``,
+                        ``lmg_red_regs/small``, ``lmg_red_ctx_table/small``,
+                        ``lmg_red_stage_ram/small`` (10 RAM macros)
+``lmg_red_alu``         ``lmg_red_lane`` (one of its 96 lanes)
+``lmg_red_out``         Whole, at 256 contexts
+Register block          ``lmg_regs``, ``lmg_apb_bridge`` (with both clocks)
+``lmg_sec``             ``lmg_sec_regs``, ``lmg_sec_aes_round``, ``lmg_sec_ghash_mul``
+======================= ===========================================================================
 
-``lmg_red_out`` has 5,452 pins, which do not fit on the edge of the die at 35 % utilization
-(PPL-0024). At two tracks per pin on M4 and M5 (48 nm pitch) they need about 525 um of edge,
-so ``syn/config.mk`` gives it a 170 um square die with a 2 um core margin, about 10 %
-utilization. On that die 1,234 end points fed from input ports miss hold after clock tree
-synthesis, the worst by 201 ps, and the stock limit of hold buffers (20 % of the instances)
-was reached at -64.8 ps (RSZ-0060). ``syn/hold_buffers.tcl`` raises the limit to 50 % for this
-unit only, and hold repair then met hold with 5,636 buffers. The clock and the port delays are
-unchanged.
-
-``lmg_rx_unpack`` has 4,806 pins (1,871 inputs and 2,935 outputs). At the same two tracks per
-pin they need about 460 um of edge, against about 360 um for the die that 35 % utilization
-gives its 2,562 um2 of cells. ``syn/config.mk`` therefore gives it a 150 um square die with a
-2 um core margin, about 12 % utilization, which leaves the same margin over the pin edge as the
-die of ``lmg_red_out``. Its 1,792 data registers take their inputs straight from the ports, as
-the end points of ``lmg_red_out`` that missed hold do, so the same 50 % limit of hold buffers
-is set for it. That limit has not been tested on this unit. ``lmg_regs`` (1,230 pins) and
-``lmg_apb_bridge`` (184 pins) fit their pins at 35 % utilization.
+The flow places the core at 35 % utilization, except where ``syn/config.mk`` gives a die for the
+pins. At two tracks per pin on M4 and M5 (48 nm pitch) a pin needs about 0.096 um of die edge.
+``lmg_red_out`` (5,452 pins) and ``lmg_rx_deliver`` (5,297 pins) therefore get a 170 um square
+die, ``lmg_rx_unpack`` (4,806 pins) a 150 um die and ``lmg_tx_arbiter`` (6,240 pins) a 195 um
+die, each with a 2 um core margin. The registers of these units take input ports straight, and
+on such a sparse die hold repair needs more buffers than the stock 20 % of the instances, so
+``syn/hold_buffers.tcl`` raises the limit for them (50 % or 100 %, given in ``syn/config.mk``).
+``lmg_red_out`` needed 5,636 hold buffers in its last passing layout. The units with RAM
+macros (``lmg_replay``, ``lmg_rx_reorder``, ``lmg_red_stage_ram``) get a macro halo of 10 um
+for the power grid rails and a hold buffer limit of 100 %, for the write data pins that take
+input ports through little logic. ``lmg_phy_adapt`` is placed at 25 % utilization with a 50 %
+limit, for the 5,892 hold buffers that its input-fed lane registers took in its last run.
 
 A layout passes when every signal net is routed, the router leaves no DRC violation, and setup
 and hold slack are at least 0 at WC and BC after clock tree synthesis and routing, at
 480 MHz. The figures below come from ``syn/check_timing.py`` on the final report of each run.
 Cells and area exclude the filler cells and include tap cells, clock buffers and the buffers
-of timing repair. Slack is in picoseconds.
+of timing repair. Slack is in picoseconds. Every signal net with two or more pins is routed
+in each layout of the table.
 
-================================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
-Unit (make target)                               Cells  Area (um2) Util. (%) Setup WC Hold WC Setup BC Hold BC Routed nets DRC Result
-================================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
-``lmg_lsm`` (``make pnr-lmg_lsm``)               1,747  200.4      39.5      577.1    50.8    780.7    28.1    1,659       0   Pass
-``lmg_red_lane`` (``make pnr-lmg_red_lane``)     7,746  951.8      36.1      176.7    53.5    845.7    23.0    7,152       0   Pass
-``lmg_crc`` (``make pnr-lmg_crc``)               34,450 4,685.2    36.2      344.9    62.3    879.1    36.6    33,521      0   Pass
-``lmg_fec`` encoder (``make pnr-lmg_fec``)       14,261 2,069.7    41.0      920.2    26.0    1,184.7  42.3    14,256      0   Pass
-``lmg_red_out`` (``make pnr-lmg_red_out``)       28,347 3,463.8    12.6      253.5    5.1     667.2    26.2    26,247      0   Pass
-``lmg_regs`` (``make pnr-lmg_regs``)             26,251 3,213.5    38.5      522.8    50.1    712.6    35.7    25,037      0   Pass
-``lmg_apb_bridge`` (``make pnr-lmg_apb_bridge``) 959    109.5      44.0      1,210.5  67.0    1,342.0  30.5    911         0   Pass
-================================================ ====== ========== ========= ======== ======= ======== ======= =========== === ======
+======================================= ====== ========== ===== ======== ======= ======== ======= =========== === ========
+Unit                                    Cells  Area (um2) Util. Setup WC Hold WC Setup BC Hold BC Routed nets DRC Commit
+======================================= ====== ========== ===== ======== ======= ======== ======= =========== === ========
+``lmg_lsm``                             1,747  200.4      39.5  577.1    50.8    780.7    28.1    1,659       0   fa1f470
+``lmg_crc``                             34,450 4,685.2    36.2  344.9    62.3    879.1    36.6    33,521      0   f3866b0
+``lmg_tx_credit``                       1,456  165.9      38.9  560.3    53.6    788.8    50.7    1,314       0   4a36d11
+``lmg_red_lane``                        7,746  951.8      36.1  176.7    53.5    845.7    23.0    7,152       0   fa1f470
+``lmg_red_ctx_checksum``                5,020  599.9      41.7  758.6    160.7   1,122.8  53.5    5,678       0   217bb8b
+``lmg_regs``                            26,251 3,213.5    38.5  522.8    50.1    712.6    35.7    25,037      0   3e58ed8
+``lmg_apb_bridge``                      959    109.5      44.0  1,210.5  67.0    1,342.0  30.5    911         0   7a359e8
+``lmg_sec_regs``                        9,062  1,083.6    40.1  505.0    42.5    966.9    37.6    8,419       0   4bef01e
+``lmg_sec_aes_round``                   10,541 1,065.5    34.9  35.7     161.8   457.4    121.3   10,184      0   4bef01e
+======================================= ====== ========== ===== ======== ======= ======== ======= =========== === ========
 
-Every signal net with two or more pins is routed in each layout of the table. The
-``lmg_lsm`` and ``lmg_red_lane`` rows are runs with the port clock reference (58 ps and 82 ps)
-on commit ``fa1f470``, which has the four-bit restart count of training, on two threads. They
-took 4.9 minutes at a peak of 1.4 GB and 14.1 minutes at 3.0 GB. The ``lmg_regs`` row is a
-run with the port clock reference (75 ps) on commit ``3e58ed8``, which holds the RTL of
-``b7ddd24``, on two threads beside a whole-tile synthesis, in 52.6 minutes at a peak of
-8.2 GB. The ``lmg_apb_bridge`` row is a run with the port clock reference (35 ps) and the
-bounded crossing paths on commit ``7a359e8``, which holds the RTL of ``1b1a668``, on two
-threads, in 4.2 minutes at 1.3 GB. The
-other two rows predate the port clock reference. The ``lmg_fec`` encoder run took 27.5 minutes
-at 5.7 GB, on a machine shared with other jobs. The ``lmg_red_out`` run was made in two
-parts. The first ran from synthesis until
-hold repair stopped in clock tree synthesis (10.4 minutes, 0.8 GB), and the second ran again
-from clock tree synthesis to the end (54.1 minutes, of which detailed routing took 34.4). Its
-peak was 13.7 GB, in detailed routing. Its row predates the residue count of every issued
-beat, a one-line change of ``lmg_red_out``.
+Each row is the last layout of its unit, on the commit given, with the port clock reference of
+the table in section Constraints. The RTL of every unit in the table is the same on that commit
+as on the current one (the bridge differs in one comment), and so are its floorplan settings. The runs took 4.2 minutes
+(``lmg_apb_bridge``) to 64.6 minutes (``lmg_crc``, 12.6 GB peak) on two or three threads. The
+``lmg_regs`` run took 52.6 minutes at 8.2 GB, ``lmg_sec_regs`` 49.5 minutes at 3.5 GB and
+``lmg_sec_aes_round`` 41.9 minutes at 2.1 GB. Note that ``lmg_sec_aes_round`` is one round of
+logic between input and output ports, so its setup figure carries both port delays (625 ps
+each), and in the pipeline a round sits between two registers.
 
-The ``lmg_crc`` row is a run with the port clock reference (86 ps) on commit ``f3866b0``, on
-three threads, in 64.6 minutes at a peak of 12.6 GB. The attempt before it, with the reference
-of 177 ps measured on ``ca4ec69``, missed hold at BC by 12.5 ps on the output ports
-``out_half``, because its clock tree reached those flops at 123.8 ps.
+The other units of ``PNR_UNITS`` have no passing layout on their current RTL and settings:
 
-The following layouts did not finish:
+=============================== ===================================================================
+Unit                            State
+=============================== ===================================================================
+``lmg_phy_adapt``               Missed hold at BC by 55.4 ps (TNS -78,558.6 ps) in a layout of
+                                commit ``4bef01e``, which routed all 71,243 nets with no DRC
+                                violation and met setup (713.9 ps WC, 929.1 ps BC) and hold at WC
+                                (38.5 ps). A run on commit ``ac5ba83`` on three threads met hold
+                                at both corners after clock tree synthesis (5,892 hold buffers)
+                                and after global routing, both with placement parasitics, so the
+                                miss comes with the routed parasitics. Its detailed routing was
+                                ended by signal 9 after 31 minutes at 24.3 GB, the memory of the
+                                machine, so no routed database of it was seen here
+``lmg_crc`` checker             Running at the time of writing
+``lmg_fec`` encoder             Passed on an earlier commit before the port clock reference. The
+                                run on the current reference was ended by the memory guard of
+                                the job queue after 36 minutes, beside the run above
+``lmg_fec`` decoder             Not run on the current reference. The attempt on the old one
+                                (238 ps) stopped in detailed routing at 15.1 GB with 11,937
+                                violations open after the first iteration
+``lmg_replay``                  Not run on the current reference. On the old one (276 ps) the
+                                run was stopped in detailed routing at 18.9 GB
+``lmg_red_out``                 Passed before its residue count of every issued beat (a one-line
+                                change). Not run again
+``lmg_tx_result``               Running at the time of writing
+``lmg_tx_arbiter``,             Port clock reference measured, layout not run
+``lmg_rx_reorder``,
+``lmg_rx_unpack``,
+``lmg_rx_deliver``,
+``lmg_red_ctx_assemble``,
+``lmg_red_regs/small``,
+``lmg_red_ctx_table/small``,
+``lmg_red_stage_ram/small``,
+``lmg_sec_ghash_mul``
+=============================== ===================================================================
 
-================================================= ==================== ==========================================================
-Unit (make target)                                Stopped in           Reason
-================================================= ==================== ==========================================================
-``lmg_phy_adapt`` (``make pnr-lmg_phy_adapt``)    Detailed placement   Second attempt, with a hold buffer limit of 50 %: hold
-                                                  after clock tree     repair met hold on its 2,325 input-fed end points with
-                                                  synthesis            32,777 buffers (24 % more area), and detailed placement
-                                                                       then left 9 hold buffers unplaced at 35 % utilization
-                                                                       (DPL-0036). The first attempt stopped at the stock limit
-                                                                       (RSZ-0060). A third attempt at 25 % utilization is set in
-                                                                       ``syn/config.mk`` and has not been run
-``lmg_replay`` (``make pnr-lmg_replay``)          Detailed routing     Third attempt, the first with the port clock reference
-                                                                       (276 ps), on commit ``ca4ec69``: 2,160 end points missed
-                                                                       hold after clock tree synthesis, the worst by 216.3 ps,
-                                                                       at the write data pins of the macro whose clock arrives
-                                                                       last (276.1 to 428.3 ps over the eight macros at BC).
-                                                                       Hold repair met hold with 6,666 buffers, and global
-                                                                       routing met setup (worst 129.3 ps) and hold. Detailed
-                                                                       routing on four threads was stopped at 18.9 GB, 30 %
-                                                                       through its first iteration (1,653 violations open), to
-                                                                       keep the machine from running out of memory. The second
-                                                                       attempt, with the old reference, stopped at the stock
-                                                                       hold buffer limit at -419.6 ps
-``lmg_crc`` checker (``make pnr-lmg_crc_check``)  Detailed routing     Ended by signal 9 at 13.6 GB, 60 % through the first
-                                                                       iteration of detailed routing (4,058 violations open
-                                                                       then), while other jobs held the rest of the 24 GB
-``lmg_fec`` decoder (``make pnr-lmg_fec_decode``) Detailed routing     Second attempt, the first with the port clock reference
-                                                                       (238 ps), on commit ``ca4ec69``: 12 end points missed
-                                                                       hold after clock tree synthesis and 4 buffers met it.
-                                                                       Global routing met setup (worst 286.2 ps) and hold.
-                                                                       Detailed routing on two threads had 11,937 violations
-                                                                       open after its first iteration, at 15.1 GB, and had not
-                                                                       finished when work stopped. The first attempt, with the
-                                                                       old reference, stopped at the stock hold buffer limit at
-                                                                       -33.2 ps
-``lmg_rx_unpack`` (``make pnr-lmg_rx_unpack``)    Not started          The layouts run one at a time and this one had not started
-================================================= ==================== ==========================================================
+The following logic is not in ``PNR_UNITS`` and has no layout:
 
-The following units are not laid out:
+=============================== ===================================================================
+Logic                           Reason
+=============================== ===================================================================
+``lmg_tx_ingress``              173,899 cells after synthesis (four queues of 8 beats of 1,033
+                                bits, 33,056 flip-flops, with their write and read selects). Its
+                                queue ``lmg_tx_queue`` cannot be synthesized alone, because the
+                                front end does not pass its type parameter from the command line
+``lmg_tx_gearbox``              84,224 cells (the 24-granule store with its shift and append
+                                selects). It has no parts, and its size has no parameter. Run
+                                alone it misses setup at WC by 14.9 ps after synthesis, on the
+                                input-to-output path from ``ack_point`` to ``absorb``, which
+                                carries both port delays
+``lmg_rx_buffer``               208,247 cells and 18 macros (the write-combine and read selects
+                                and 8,452 flip-flops). At 256 granules it still has 204,426 cells,
+                                because the granule count changes only pointers and RAM depth
+``lmg_red_gate``                106,181 cells at 256 contexts and 47,380 at 16 contexts
+                                (``make synth-lmg_red_gate FLOW_VARIANT=small``), past 40,000
+                                at both sizes
+Glue of the large units         The logic of ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_red_ctx``,
+                                ``lmg_red_alu`` (the result select and tag pipe of each stage),
+                                ``lmg_sec`` (key schedule ``lmg_sec_keys``, key streams, stream
+                                store, tag check), ``lmg_port``, ``lmg_red_engine`` and
+                                ``lmg_tile`` outside the parts above
+=============================== ===================================================================
 
-======================================= ===================================================
-Unit                                    Reason
-======================================= ===================================================
-``lmg_tx_pack``                         About 300,000 cells after synthesis, far past the
-                                        40,000 that the flow lays out in reasonable time
-``lmg_rx_order``                        About 856,000 cells and 88 macros after synthesis
-``lmg_sec``                             About 3.1 million cells and 14 macros after
-                                        synthesis
-``lmg_red_ctx`` at 256 contexts         Its table alone holds about 471,000 cells
-``lmg_red_ctx`` at 16 contexts          245,256 cells, 26,210 flip-flops and 40 macros after
-                                        synthesis
-Parts of ``lmg_red_ctx``                ``lmg_red_regs``, ``lmg_red_ctx_table`` and
-                                        ``lmg_red_gate`` are not in ``PNR_UNITS``
-======================================= ===================================================
-
-``LmgCfgSmall`` is a configuration of ``lmg_pkg`` that differs from the default build only in
-its 16 contexts, and no shipped build uses it. ``lmg_red_ctx`` at that size was synthesized
-(``make synth-lmg_red_ctx FLOW_VARIANT=small VERILOG_TOP_PARAMS="Cfg lmg_pkg::LmgCfgSmall"``,
-see Results) and is still about six times the 40,000 cells that the flow lays out in
-reasonable time. Most of it does not depend on the contexts. Of its 26,210 flip-flops, 8,736
-are in the message assembly of the four ports, 4,300 in the staging RAM write buffers, 4,216
-in the rank gate (mostly the 4,096 operand bits of the issue), 4,096 in the staged blocks, and
-only 2,768 in the context table and 1,605 in ``lmg_red_regs``. Its 40 ``fakeram7_256x256``
-macros of the staging RAMs do not depend on the contexts either. The unit is therefore left
-out of ``PNR_UNITS``. It stays in ``GATESIM_UNITS`` as the leaf ``lmg_red_ctx/small``, so
-``make gatesim`` simulates its netlist (``make gatesim-lmg_red_ctx_small``).
+The flow on this machine needs memory roughly in proportion to the routed design. Detailed
+routing of ``lmg_crc`` (34,450 cells) peaked at 12.6 GB, that of the ``lmg_crc`` checker at
+about 15.6 GB, and that of ``lmg_phy_adapt`` (about 70,600 cells after clock tree synthesis)
+went past 24 GB on three threads. The units above 80,000 cells are therefore out of reach
+here whole.
 
 Not run
 ~~~~~~~
 
 The following runs were not made or did not finish:
 
-- ``make synth`` (the full ``lmg_tile``) did not finish, so there is no tile figure: no worst
-  slack, total negative slack, per-unit table or macro count of the tile. The run was stopped
-  after 49 minutes at 9.3 GB, because the machine is shared. Yosys had finished the coarse
-  passes and had reached the technology mapping step, where memory rose from 3.6 GB to 9.3 GB
-  within a minute.
 - ``lmg_sec`` as one flat run (``make synth-lmg_sec``) ran 29 minutes and was ended by a
   signal from outside the flow at 7.1 GB, still in the optimization loop after memory mapping
   (more than 100 passes), where the S-box tables are turned into logic. It has not been run

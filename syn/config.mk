@@ -87,10 +87,10 @@ export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
 export LMG_HOLD_BUFFER_PERCENT = 100
 endif
 
-# Hold repair of the input-fed receive and transmit lane registers needs more than the stock
-# 20 % of buffers
+# Hold repair of the input-fed receive and transmit lane registers, which took 32,777 buffers
+# before the port clock reference and 5,892 with it
 ifeq ($(DESIGN_NAME),lmg_phy_adapt)
-# Room for the hold buffers, about a quarter of its cells, in detailed placement
+# Room for the hold buffers in detailed placement
 export CORE_UTILIZATION = 25
 export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
 export LMG_HOLD_BUFFER_PERCENT = 50
@@ -147,8 +147,8 @@ LMG_PORT_LATENCY_lmg_fec/base = 66
 LMG_PORT_LATENCY_lmg_red_out/base = 88
 # lmg_lsm: 58.3 ps at BC (109.3 ps at WC), measured on commit d552ce6
 LMG_PORT_LATENCY_lmg_lsm/base = 58
-# lmg_phy_adapt: 292.0 ps at BC (436.8 ps at WC), measured on commit d552ce6
-LMG_PORT_LATENCY_lmg_phy_adapt/base = 292
+# lmg_phy_adapt: 290.4 ps at BC (436.1 ps at WC), measured on commit ac5ba83
+LMG_PORT_LATENCY_lmg_phy_adapt/base = 290
 # lmg_tx_credit: 39.5 ps at BC (75.0 ps at WC), measured on commit 4a36d11
 LMG_PORT_LATENCY_lmg_tx_credit/base = 39
 # lmg_tx_result: 66.9 ps at BC (121.4 ps at WC), measured on commit 4a36d11

@@ -69,7 +69,9 @@ plants each of the deliberate test bugs of `dv/mutants/mutants.tsv` in its own c
 and checks that its unit test catches it. `make model` runs the protocol models with rumur,
 `make synth` synthesizes the tile on ASAP7 bottom-up (each large unit on its own, then the logic
 above them with the units as black boxes) and times it at both corners with a timing model of
-every unit, `make pnr` lays out single units, `make gatesim` simulates the synthesized
+every unit, `make pnr` lays out every unit of `PNR_UNITS` alone, units past 40,000 cells part by part and the
+context unit at 16 contexts, and fails if any of them fails (see `doc/synthesis.rst`, section Layout results),
+`make gatesim` simulates the synthesized
 netlists of those units in Icarus, and `make gatesim-top` runs two top-level tests with the
 netlists of small units in one port, all five outside CI. `.ci/run` installs what the checks need
 and runs the test command.
@@ -141,6 +143,6 @@ rows, with their paths, cell counts and commits, are described in `doc/synthesis
 | The same, unit-alone figure, worst unit | at least 0 ps | 56.0 ps (`lmg_rx_order`), met | -49.0 ps (`lmg_rx_order` with `Sec` at 1), missed | `make synth-UNIT` |
 | The same, unit-alone figure, parts of units too large to run whole | at least 0 ps | -19.9 ps (`lmg_red_stage`), missed | 330.8 ps (`lmg_sec_aes_pipe`) | `make synth-UNIT` |
 | The same, unit-alone figure, `lmg_red_ctx`, `lmg_red_gate`, `lmg_red_alu` and `lmg_sec` | at least 0 ps | -94.4 ps (`lmg_red_alu`, before the carry select), missed; `lmg_red_ctx` at 256 contexts and `lmg_red_gate` not timed | +307.5 ps (`lmg_sec`), met | `make synth-bottom-up-lmg_red_alu`, `make synth-models-lmg_sec` |
-| Unit-alone layout at 480 MHz: every net routed, no router DRC violation, setup and hold at least 0 ps at WC and BC | pass per unit | pass for `lmg_lsm`, `lmg_red_lane`, `lmg_crc`, `lmg_regs` and `lmg_apb_bridge` with the port clock reference; pass for the `lmg_fec` encoder and `lmg_red_out` before it; the other units missed or did not finish | not run | `make pnr-UNIT` |
+| Unit-alone layout at 480 MHz: every net routed, no router DRC violation, setup and hold at least 0 ps at WC and BC | pass per unit | pass for 9 of the 25 units of `make pnr` (`lmg_lsm`, `lmg_crc`, `lmg_tx_credit`, `lmg_red_lane`, `lmg_red_ctx_checksum`, `lmg_regs`, `lmg_apb_bridge`, `lmg_sec_regs`, `lmg_sec_aes_round`); `lmg_phy_adapt` missed hold at BC by 55.4 ps; the other units not laid out on the current port reference; `lmg_tx_ingress`, `lmg_tx_gearbox`, `lmg_rx_buffer` and `lmg_red_gate` not laid out | not run (`lmg_sec_*` parts are of the security build) | `make pnr`, `make pnr-UNIT` |
 | Unit-alone synthesized netlist in Icarus, from X: every control output known after reset, and one test | pass | pass for all 13 netlists of `make gatesim`, with the RAM models that drive X | not run | `make gatesim` |
 | Top-level tests `smoke` and `burst12` with the netlists of seven units in port 0 of tile A, in Verilator | pass | pass, measured before the restart count and the RAM models that drive X | not run | `make gatesim-top` |
