@@ -105,7 +105,7 @@ export PRE_CTS_TCL = $(LMG_SYN)/hold_buffers.tcl
 export LMG_HOLD_BUFFER_PERCENT = 100
 endif
 
-# Sixteen RAM macros, as in lmg_replay: room between them for the power grid rails, and hold
+# Sixteen RAM macros. As for lmg_replay, room between them for the power grid rails, and hold
 # buffers for the write data pins, which take the arriving flit body through one select
 ifeq ($(DESIGN_NAME),lmg_rx_reorder)
 export MACRO_PLACE_HALO = 10 10
