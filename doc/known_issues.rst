@@ -31,7 +31,7 @@ Missed targets and failing tests
   32 lanes into the first stage of the integer lane. That is the figure of the second attempt,
   in which the lane forms the high half of its sum for both carries. The first measured
   -103.4 ps. In the tile that input comes from a register and carries no input delay.
-* ``make pnr`` fails. Of its 25 units, 9 have a passing layout on their current RTL and
+* ``make pnr`` fails. Of its 25 units, 11 have a passing layout on their current RTL and
   settings (see the synthesis document, section Layout results), and the others missed or have
   not been laid out on the current port clock reference.
 

@@ -1040,7 +1040,9 @@ Unit                                    Cells  Area (um2) Util. Setup WC Hold WC
 ======================================= ====== ========== ===== ======== ======= ======== ======= =========== === ========
 ``lmg_lsm``                             1,747  200.4      39.5  577.1    50.8    780.7    28.1    1,659       0   fa1f470
 ``lmg_crc``                             34,450 4,685.2    36.2  344.9    62.3    879.1    36.6    33,521      0   f3866b0
+``lmg_crc`` checker                     46,526 6,664.6    37.7  398.0    79.9    877.6    30.3    44,731      0   7184894
 ``lmg_tx_credit``                       1,456  165.9      38.9  560.3    53.6    788.8    50.7    1,314       0   4a36d11
+``lmg_tx_result``                       13,884 1,848.5    39.7  441.2    37.0    954.5    56.7    14,015      0   19bc725
 ``lmg_red_lane``                        7,746  951.8      36.1  176.7    53.5    845.7    23.0    7,152       0   fa1f470
 ``lmg_red_ctx_checksum``                5,020  599.9      41.7  758.6    160.7   1,122.8  53.5    5,678       0   217bb8b
 ``lmg_regs``                            26,251 3,213.5    38.5  522.8    50.1    712.6    35.7    25,037      0   3e58ed8
@@ -1054,7 +1056,8 @@ the table in section Constraints. The RTL of every unit in the table is the same
 as on the current one (the bridge differs in one comment), and so are its floorplan settings. The runs took 4.2 minutes
 (``lmg_apb_bridge``) to 64.6 minutes (``lmg_crc``, 12.6 GB peak) on two or three threads. The
 ``lmg_regs`` run took 52.6 minutes at 8.2 GB, ``lmg_sec_regs`` 49.5 minutes at 3.5 GB and
-``lmg_sec_aes_round`` 41.9 minutes at 2.1 GB. Note that ``lmg_sec_aes_round`` is one round of
+``lmg_sec_aes_round`` 41.9 minutes at 2.1 GB, ``lmg_tx_result`` 47.9 minutes at 5.4 GB, and the
+``lmg_crc`` checker 180.6 minutes at 16.0 GB, of which detailed routing took most. Note that ``lmg_sec_aes_round`` is one round of
 logic between input and output ports, so its setup figure carries both port delays (625 ps
 each), and in the pipeline a round sits between two registers.
 
@@ -1072,7 +1075,6 @@ Unit                            State
                                 miss comes with the routed parasitics. Its detailed routing was
                                 ended by signal 9 after 31 minutes at 24.3 GB, the memory of the
                                 machine, so no routed database of it was seen here
-``lmg_crc`` checker             Running at the time of writing
 ``lmg_fec`` encoder             Passed on an earlier commit before the port clock reference. The
                                 run on the current reference was ended by the memory guard of
                                 the job queue after 36 minutes, beside the run above
@@ -1083,7 +1085,6 @@ Unit                            State
                                 run was stopped in detailed routing at 18.9 GB
 ``lmg_red_out``                 Passed before its residue count of every issued beat (a one-line
                                 change). Not run again
-``lmg_tx_result``               Running at the time of writing
 ``lmg_tx_arbiter``,             Port clock reference measured, layout not run
 ``lmg_rx_reorder``,
 ``lmg_rx_unpack``,
@@ -1124,7 +1125,7 @@ Glue of the large units         The logic of ``lmg_tx_pack``, ``lmg_rx_order``, 
 
 The flow on this machine needs memory roughly in proportion to the routed design. Detailed
 routing of ``lmg_crc`` (34,450 cells) peaked at 12.6 GB, that of the ``lmg_crc`` checker at
-about 15.6 GB, and that of ``lmg_phy_adapt`` (about 70,600 cells after clock tree synthesis)
+16.0 GB, and that of ``lmg_phy_adapt`` (about 70,600 cells after clock tree synthesis)
 went past 24 GB on three threads. The units above 80,000 cells are therefore out of reach
 here whole.
 
