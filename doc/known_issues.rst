@@ -46,12 +46,12 @@ Missed targets and failing tests
     section Constraints).
   * The port clock references of ``lmg_replay``, the ``lmg_fec`` encoder and decoder, the
     ``lmg_crc`` checker, ``lmg_rx_unpack`` and ``lmg_red_out`` were measured again and are about
-    a third to a half of the values that their earlier layouts used. Those units have not been
-    laid out on the new values, except as the synthesis document says. The earlier attempts of
+    0.3 to 0.6 times the values that their earlier layouts used. Of those units only the
+    ``lmg_crc`` checker has been laid out on its new value, and it passes. The earlier attempts of
     ``lmg_replay`` (18.9 GB) and the ``lmg_fec`` decoder (15.1 GB) were stopped in detailed
     routing for memory.
   * The new parts of ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_red_ctx`` and ``lmg_sec`` in
-    ``PNR_UNITS`` other than ``lmg_tx_credit``, ``lmg_red_ctx_checksum``, ``lmg_sec_regs`` and
+    ``PNR_UNITS`` other than ``lmg_tx_credit``, ``lmg_tx_result``, ``lmg_red_ctx_checksum``, ``lmg_sec_regs`` and
     ``lmg_sec_aes_round`` have their port reference measured and floorplan settings chosen, but
     no layout. The settings of the dies and hold buffer limits of ``lmg_tx_arbiter``,
     ``lmg_rx_deliver``, ``lmg_rx_reorder`` and ``lmg_red_stage_ram`` have not been tried.

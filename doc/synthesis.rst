@@ -626,7 +626,7 @@ measured again before its next layout. The values of ``lmg_lsm``, ``lmg_crc``, `
 ``lmg_apb_bridge`` and ``lmg_red_lane`` are those of their passing layouts. Every other value was
 measured on the RTL of commit ``4bef01e``, which the later layout commits share. The earlier
 values of ``lmg_replay``, the ``lmg_fec`` encoder and decoder, the ``lmg_crc`` checker,
-``lmg_rx_unpack`` and ``lmg_red_out`` were about two to three times these and are no longer
+``lmg_rx_unpack`` and ``lmg_red_out`` were about 1.8 to 3.4 times these and are no longer
 used.
 
 =================================== ============ ============ ================================
