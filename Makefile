@@ -7,7 +7,7 @@ PYTHON_BOOT  ?= /usr/bin/python3
 JOBS         ?= $(shell nproc)
 BUILDS       := default link sec
 UNITS        := $(sort $(notdir $(wildcard dv/unit/*)))
-PY_PACKAGES  := galois reedsolo numpy ml-dtypes softfloatpy cryptography
+PY_PACKAGES  := galois==0.4.11 reedsolo numpy ml-dtypes softfloatpy cryptography
 
 # Every test binary counts line, branch and user coverage for make coverage
 COVERAGE_VFLAGS := --coverage-line --coverage-user
