@@ -7,7 +7,10 @@ PYTHON_BOOT  ?= /usr/bin/python3
 JOBS         ?= $(shell nproc)
 BUILDS       := default link sec
 UNITS        := $(sort $(notdir $(wildcard dv/unit/*)))
-PY_PACKAGES  := galois==0.4.11 reedsolo numpy ml-dtypes softfloatpy cryptography
+# Reference packages at fixed versions. galois 0.4.11 decodes a word with syndromes (0, nonzero)
+# as clean, and 0.5 no longer takes the errors argument that the FEC vector cross-check uses.
+PY_PACKAGES  := galois==0.4.13 reedsolo==1.7.0 numpy==2.5.5 ml-dtypes==0.7.0 softfloatpy==1.2.3.post1 \
+                cryptography==51.0.1
 
 # Every test binary counts line, branch and user coverage for make coverage
 COVERAGE_VFLAGS := --coverage-line --coverage-user

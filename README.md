@@ -46,7 +46,8 @@ is a build option. Registers are on APB4.
 You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with yices and bitwuzla, eqy,
 ccache, z3 (the solver behind `randomize()` in Verilator), and Python 3 with `venv`. The
 Python packages used for reference vectors (galois, reedsolo, NumPy, ml-dtypes, softfloatpy,
-cryptography) are installed into `build/venv` by `make venv`.
+cryptography) are installed into `build/venv` by `make venv`, at the versions that the Makefile
+pins.
 
 The test command is:
 
