@@ -31,7 +31,7 @@ Missed targets and failing tests
   32 lanes into the first stage of the integer lane. That is the figure of the second attempt,
   in which the lane forms the high half of its sum for both carries. The first measured
   -103.4 ps. In the tile that input comes from a register and carries no input delay.
-* ``make pnr`` fails. Of its 25 units, 11 have a passing layout on their current RTL and
+* ``make pnr`` fails. Of its 25 units, 12 have a passing layout on their current RTL and
   settings (see the synthesis document, section Layout results), and the others missed or have
   not been laid out on the current port clock reference.
 
@@ -51,7 +51,8 @@ Missed targets and failing tests
     ``lmg_replay`` (18.9 GB) and the ``lmg_fec`` decoder (15.1 GB) were stopped in detailed
     routing for memory.
   * The new parts of ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_red_ctx`` and ``lmg_sec`` in
-    ``PNR_UNITS`` other than ``lmg_tx_credit``, ``lmg_tx_result``, ``lmg_red_ctx_checksum``, ``lmg_sec_regs`` and
+    ``PNR_UNITS`` other than ``lmg_tx_credit``, ``lmg_tx_result``, ``lmg_red_ctx_checksum``, ``lmg_red_regs`` at 16
+    contexts, ``lmg_sec_regs`` and
     ``lmg_sec_aes_round`` have their port reference measured and floorplan settings chosen, but
     no layout. The settings of the dies and hold buffer limits of ``lmg_tx_arbiter``,
     ``lmg_rx_deliver``, ``lmg_rx_reorder`` and ``lmg_red_stage_ram`` have not been tried.

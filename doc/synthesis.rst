@@ -1045,6 +1045,7 @@ Unit                                    Cells  Area (um2) Util. Setup WC Hold WC
 ``lmg_tx_result``                       13,884 1,848.5    39.7  441.2    37.0    954.5    56.7    14,015      0   19bc725
 ``lmg_red_lane``                        7,746  951.8      36.1  176.7    53.5    845.7    23.0    7,152       0   fa1f470
 ``lmg_red_ctx_checksum``                5,020  599.9      41.7  758.6    160.7   1,122.8  53.5    5,678       0   217bb8b
+``lmg_red_regs`` at 16 contexts         13,940 1,595.3    41.5  613.9    25.0    1,025.3  37.0    13,380      0   462b701
 ``lmg_regs``                            26,251 3,213.5    38.5  522.8    50.1    712.6    35.7    25,037      0   3e58ed8
 ``lmg_apb_bridge``                      959    109.5      44.0  1,210.5  67.0    1,342.0  30.5    911         0   7a359e8
 ``lmg_sec_regs``                        9,062  1,083.6    40.1  505.0    42.5    966.9    37.6    8,419       0   4bef01e
@@ -1056,7 +1057,8 @@ the table in section Constraints. The RTL of every unit in the table is the same
 as on the current one (the bridge differs in one comment), and so are its floorplan settings. The runs took 4.2 minutes
 (``lmg_apb_bridge``) to 64.6 minutes (``lmg_crc``, 12.6 GB peak) on two or three threads. The
 ``lmg_regs`` run took 52.6 minutes at 8.2 GB, ``lmg_sec_regs`` 49.5 minutes at 3.5 GB and
-``lmg_sec_aes_round`` 41.9 minutes at 2.1 GB, ``lmg_tx_result`` 47.9 minutes at 5.4 GB, and the
+``lmg_sec_aes_round`` 41.9 minutes at 2.1 GB, ``lmg_tx_result`` 47.9 minutes at 5.4 GB,
+``lmg_red_regs`` at 16 contexts 37.3 minutes at 4.7 GB, and the
 ``lmg_crc`` checker 180.6 minutes at 16.0 GB, of which detailed routing took most. Note that ``lmg_sec_aes_round`` is one round of
 logic between input and output ports, so its setup figure carries both port delays (625 ps
 each), and in the pipeline a round sits between two registers.
@@ -1090,7 +1092,6 @@ Unit                            State
 ``lmg_rx_unpack``,
 ``lmg_rx_deliver``,
 ``lmg_red_ctx_assemble``,
-``lmg_red_regs/small``,
 ``lmg_red_ctx_table/small``,
 ``lmg_red_stage_ram/small``,
 ``lmg_sec_ghash_mul``
