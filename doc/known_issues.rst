@@ -31,7 +31,7 @@ Missed targets and failing tests
   32 lanes into the first stage of the integer lane. That is the figure of the second attempt,
   in which the lane forms the high half of its sum for both carries. The first measured
   -103.4 ps. In the tile that input comes from a register and carries no input delay.
-* ``make pnr`` fails. Of its 25 units, 12 have a passing layout on their current RTL and
+* ``make pnr`` fails. Of its 25 units, 13 have a passing layout on their current RTL and
   settings (see the synthesis document, section Layout results), and the others missed or have
   not been laid out on the current port clock reference.
 
@@ -46,8 +46,8 @@ Missed targets and failing tests
     section Constraints).
   * The port clock references of ``lmg_replay``, the ``lmg_fec`` encoder and decoder, the
     ``lmg_crc`` checker, ``lmg_rx_unpack`` and ``lmg_red_out`` were measured again and are about
-    0.3 to 0.6 times the values that their earlier layouts used. Of those units only the
-    ``lmg_crc`` checker has been laid out on its new value, and it passes. The earlier attempts of
+    0.3 to 0.6 times the values that their earlier layouts used. Of those units the ``lmg_crc``
+    checker and ``lmg_red_out`` have been laid out on their new values, and both pass. The earlier attempts of
     ``lmg_replay`` (18.9 GB) and the ``lmg_fec`` decoder (15.1 GB) were stopped in detailed
     routing for memory.
   * The new parts of ``lmg_tx_pack``, ``lmg_rx_order``, ``lmg_red_ctx`` and ``lmg_sec`` in

@@ -1022,7 +1022,7 @@ die, ``lmg_rx_unpack`` (4,806 pins) a 150 um die and ``lmg_tx_arbiter`` (6,240 p
 die, each with a 2 um core margin. The registers of these units take input ports straight, and
 on such a sparse die hold repair needs more buffers than the stock 20 % of the instances, so
 ``syn/hold_buffers.tcl`` raises the limit for them (50 % or 100 %, given in ``syn/config.mk``).
-``lmg_red_out`` needed 5,636 hold buffers in its last passing layout. The units with RAM
+``lmg_red_out`` took 1,608 hold buffers in clock tree synthesis in its passing layout. The units with RAM
 macros (``lmg_replay``, ``lmg_rx_reorder``, ``lmg_red_stage_ram``) get a macro halo of 10 um
 for the power grid rails and a hold buffer limit of 100 %, for the write data pins that take
 input ports through little logic. ``lmg_phy_adapt`` is placed at 25 % utilization with a 50 %
@@ -1045,6 +1045,7 @@ Unit                                    Cells  Area (um2) Util. Setup WC Hold WC
 ``lmg_tx_result``                       13,884 1,848.5    39.7  441.2    37.0    954.5    56.7    14,015      0   19bc725
 ``lmg_red_lane``                        7,746  951.8      36.1  176.7    53.5    845.7    23.0    7,152       0   fa1f470
 ``lmg_red_ctx_checksum``                5,020  599.9      41.7  758.6    160.7   1,122.8  53.5    5,678       0   217bb8b
+``lmg_red_out``                         24,259 3,163.8    11.5  340.0    63.0    686.0    29.4    22,157      0   462b701
 ``lmg_red_regs`` at 16 contexts         13,940 1,595.3    41.5  613.9    25.0    1,025.3  37.0    13,380      0   462b701
 ``lmg_regs``                            26,251 3,213.5    38.5  522.8    50.1    712.6    35.7    25,037      0   3e58ed8
 ``lmg_apb_bridge``                      959    109.5      44.0  1,210.5  67.0    1,342.0  30.5    911         0   7a359e8
@@ -1058,7 +1059,8 @@ as on the current one (the bridge differs in one comment), and so are its floorp
 (``lmg_apb_bridge``) to 64.6 minutes (``lmg_crc``, 12.6 GB peak) on two or three threads. The
 ``lmg_regs`` run took 52.6 minutes at 8.2 GB, ``lmg_sec_regs`` 49.5 minutes at 3.5 GB and
 ``lmg_sec_aes_round`` 41.9 minutes at 2.1 GB, ``lmg_tx_result`` 47.9 minutes at 5.4 GB,
-``lmg_red_regs`` at 16 contexts 37.3 minutes at 4.7 GB, and the
+``lmg_red_regs`` at 16 contexts 37.3 minutes at 4.7 GB, ``lmg_red_out`` 85.8 minutes at 13.6 GB,
+and the
 ``lmg_crc`` checker 180.6 minutes at 16.0 GB, of which detailed routing took most. Note that ``lmg_sec_aes_round`` is one round of
 logic between input and output ports, so its setup figure carries both port delays (625 ps
 each), and in the pipeline a round sits between two registers.
@@ -1085,8 +1087,6 @@ Unit                            State
                                 violations open after the first iteration
 ``lmg_replay``                  Not run on the current reference. On the old one (276 ps) the
                                 run was stopped in detailed routing at 18.9 GB
-``lmg_red_out``                 Passed before its residue count of every issued beat (a one-line
-                                change). Not run again
 ``lmg_tx_arbiter``,             Port clock reference measured, layout not run
 ``lmg_rx_reorder``,
 ``lmg_rx_unpack``,
