@@ -144,6 +144,6 @@ rows, with their paths, cell counts and commits, are described in `doc/synthesis
 | The same, unit-alone figure, worst unit | at least 0 ps | 56.0 ps (`lmg_rx_order`), met | -49.0 ps (`lmg_rx_order` with `Sec` at 1), missed | `make synth-UNIT` |
 | The same, unit-alone figure, parts of units too large to run whole | at least 0 ps | -19.9 ps (`lmg_red_stage`), missed | 330.8 ps (`lmg_sec_aes_pipe`) | `make synth-UNIT` |
 | The same, unit-alone figure, `lmg_red_ctx`, `lmg_red_gate`, `lmg_red_alu` and `lmg_sec` | at least 0 ps | -94.4 ps (`lmg_red_alu`, before the carry select), missed; `lmg_red_ctx` at 256 contexts and `lmg_red_gate` not timed | +307.5 ps (`lmg_sec`), met | `make synth-bottom-up-lmg_red_alu`, `make synth-models-lmg_sec` |
-| Unit-alone layout at 480 MHz: every net routed, no router DRC violation, setup and hold at least 0 ps at WC and BC | pass per unit | pass for 13 of the 25 units of `make pnr` (`lmg_lsm`, `lmg_crc` and its checker, `lmg_tx_credit`, `lmg_tx_result`, `lmg_red_lane`, `lmg_red_ctx_checksum`, `lmg_red_regs` at 16 contexts, `lmg_red_out`, `lmg_regs`, `lmg_apb_bridge`, `lmg_sec_regs`, `lmg_sec_aes_round`); `lmg_phy_adapt` missed hold at BC by 55.4 ps; the other units not laid out on the current port reference; `lmg_tx_ingress`, `lmg_tx_gearbox`, `lmg_rx_buffer` and `lmg_red_gate` not laid out | not run (`lmg_sec_*` parts are of the security build) | `make pnr`, `make pnr-UNIT` |
+| Unit-alone layout at 480 MHz: every net routed, no router DRC violation, setup and hold at least 0 ps at WC and BC | pass per unit | pass for 14 of the 25 units of `make pnr` (`lmg_lsm`, `lmg_crc` and its checker, the `lmg_fec` encoder, `lmg_tx_credit`, `lmg_tx_result`, `lmg_red_lane`, `lmg_red_ctx_checksum`, `lmg_red_regs` at 16 contexts, `lmg_red_out`, `lmg_regs`, `lmg_apb_bridge`, `lmg_sec_regs`, `lmg_sec_aes_round`); `lmg_phy_adapt` missed hold at BC by 55.4 ps; the other units not laid out on the current port reference; `lmg_tx_ingress`, `lmg_tx_gearbox`, `lmg_rx_buffer` and `lmg_red_gate` not laid out | not run (`lmg_sec_*` parts are of the security build) | `make pnr`, `make pnr-UNIT` |
 | Unit-alone synthesized netlist in Icarus, from X: every control output known after reset, and one test | pass | pass for all 13 netlists of `make gatesim`, with the RAM models that drive X | not run | `make gatesim` |
 | Top-level tests `smoke` and `burst12` with the netlists of seven units in port 0 of tile A, in Verilator | pass | pass, measured before the restart count and the RAM models that drive X | not run | `make gatesim-top` |
